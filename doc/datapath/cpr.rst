@@ -1,0 +1,4 @@
+pzl_cpr
+-------
+
+To be written.

@@ -1,0 +1,4 @@
+pzl_ctx
+-------
+
+To be written.

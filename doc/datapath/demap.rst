@@ -1,0 +1,4 @@
+pzl_demap
+---------
+
+To be written.

@@ -1,0 +1,4 @@
+pzl_ingress
+-----------
+
+To be written.

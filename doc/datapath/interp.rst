@@ -1,0 +1,4 @@
+pzl_interp
+----------
+
+To be written.

@@ -1,0 +1,4 @@
+pzl_mf
+------
+
+To be written.

@@ -1,0 +1,4 @@
+pzl_ted
+-------
+
+To be written.
