@@ -108,9 +108,26 @@ corrections per carrier and applies each at the NCO update of the sample
 whose count equals its target. The carrier loop closes within ``2N - 1`` = 15
 cycles at ``N = 8``.
 
+The budget is split as follows: at most 12 cycles from ``mf_valid`` to
+``itp_valid``, at most 32 cycles from ``itp_valid`` of an on-time
+interpolant to ``ted_corr_valid``, and at most 2 cycles from
+``ted_corr_valid`` to the queue write. The detector reserves 20 stages for
+the normalizer, which a mu = 1 token crosses as a plain delay.
+
 The symbol path latency from the interpolator output to the FIFO write is
 fixed per build and stated in :doc:`datapath`. The whole pipeline from
 acceptance to FIFO write must stay below ``PZL_DRAIN_CYCLES`` = 192.
+
+Signal levels
+-------------
+
+The 16-bit values on ``mf_*``, ``itp_*``, ``ted_*`` and ``cpr_*`` are Q1.15.
+For a carrier at the AGC reference level whose coefficient set matches its
+roll-off and rate, the on-time symbol of a unit-energy constellation has a
+magnitude of about ``A_NOM`` = 8192 (0.25 of full scale). The headroom above
+it covers inter-symbol peaks and noise at low Es/N0. Loop gains and default
+register values are scaled for this level, and the demapper estimates the
+actual amplitude.
 
 Unit ports
 ----------
