@@ -1,4 +1,227 @@
 pzl_interp
 ----------
 
-To be written.
+The interpolator resamples each carrier from the matched filter rate to two
+interpolants per symbol. A timing NCO per carrier decides which input
+samples produce an interpolant and at which fractional interval ``mu``, and a
+cubic Lagrange Farrow filter computes the interpolant from the carrier's last
+four matched filter outputs. Interpolants of a carrier alternate between mid
+and on-time. The detector returns one timing correction per on-time
+interpolant, which the interpolator queues and applies at an exact sample
+count.
+
+Every value below is an integer. ``T``, ``STEP`` and ``W`` are unsigned Q2.30,
+so 1.0 is ``2^30``. Corrections are signed Q2.30. Samples and interpolants are
+Q1.15. ``floor`` rounds towards minus infinity, which is the ``>>>`` of the
+RTL.
+
+Per-carrier state
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 20 50
+
+   * - State
+     - Width
+     - Value on first
+     - Description
+   * - ``T``
+     - 32
+     - ``0x80000000`` (2.0)
+     - Time from the current sample to the next interpolant, in samples
+   * - ``ONTIME``
+     - 1
+     - 1
+     - The next interpolant is on-time
+   * - ``FIRST``
+     - 1
+     - 1
+     - No interpolant produced since the first token
+   * - ``CORR``
+     - 32
+     - 0
+     - Current correction, signed
+   * - queue
+     - 4 x (32 + 8)
+     - empty
+     - Pending corrections (value and target count), in arrival order
+   * - ``x[n-3..n-1]``
+     - 3 x 16 per rail
+     - 0
+     - Past matched filter outputs
+   * - ``STEP``
+     - 32
+     - kept
+     - Active nominal step, loaded from the shadow ``STEP`` register
+   * - ``ENABLE``
+     - 1
+     - kept
+     - Active enable, loaded from the shadow ``CFG.ENABLE`` bit
+   * - ``MARKED``
+     - 1
+     - kept
+     - The pending commit has been marked
+
+Reset sets ``T``, ``ONTIME``, ``FIRST``, ``CORR``, ``MARKED`` and the queue as on
+first, ``ENABLE`` to 0 and ``STEP`` to the register reset value. A token with
+``mf_first`` set loads the first values before it is processed, so only the
+states marked "kept" survive a disable and the following enable.
+
+NCO update
+~~~~~~~~~~
+
+Every ``mf`` token of carrier ``c`` with sample count ``n`` updates the
+carrier's state in the following order. ``pending`` is ``ctx_pending[c]`` in
+the cycle the token is at the interpolator input.
+
+1. ``strobe = ENABLE and (T < 2^30)``. The sample produces an interpolant
+   exactly when ``strobe`` is set, with ``mu = T mod 2^30`` (30 bits).
+2. ``ontime = strobe and ONTIME``, and ``itp_first = strobe and FIRST``.
+3. ``mark = ontime and pending and not MARKED``. A marked sample loads
+   ``STEP`` and ``ENABLE`` from the shadows before step 5, sets ``MARKED`` and
+   carries ``itp_apply`` = 1 on its interpolant.
+4. If the queue is not empty and the target of its oldest entry equals
+   ``n``, that entry is removed and its value becomes ``CORR``.
+5. ``W = min(max(STEP + CORR, 2^30), 2^32 - 1)``, where the sum is formed
+   without overflow (34 bits, signed).
+6. ``T = T + W - 2^30`` if ``T < 2^30``, else ``T = T - 2^30``.
+7. On ``strobe``, ``ONTIME`` is inverted and ``FIRST`` is cleared.
+8. The sample is shifted into the history.
+
+Because ``W`` is at least 1.0, a sample produces at most one interpolant,
+``mu`` stays in ``[0, 1)`` and ``T`` stays in ``[0, 4)``. With ``T`` starting
+at 2.0, the first two samples after first produce no interpolant and the
+third produces an on-time interpolant with ``mu`` = 0, which equals the
+carrier's first sample. ``T`` is updated in the same way while ``ENABLE`` is
+0, but no interpolant is produced.
+
+``MARKED`` is cleared in every cycle in which ``ctx_pending[c]`` is low.
+``ctx_direct_apply[c]`` loads ``STEP`` and ``ENABLE`` from the shadows at once
+and is not reported. When a mark loads ``ENABLE`` = 0, the marked on-time
+interpolant is the carrier's last interpolant until the next first.
+
+Correction queue
+~~~~~~~~~~~~~~~~
+
+A correction that arrives with ``ted_corr_valid`` in cycle ``v`` is appended
+to its carrier's queue at the clock edge that ends cycle ``v + 1``. The NCO
+update of a sample reads the queue in the cycle after the sample is at the
+input, so a correction is used by its target sample if ``ted_corr_valid`` is
+high at least one cycle before that sample's ``mf_valid``. The detector sets
+the target to ``n + L_T`` (modulo 256) for the on-time interpolant of sample
+``n``, with ``L_T = ceil(48 / N)`` (6 at ``N`` = 8, 2 at ``N`` = 32). Only the
+oldest entry is compared, and a value stays in ``CORR`` until the next entry
+is taken.
+
+A correction must not arrive after its target sample has read the queue, and
+it must not find four entries in the queue. The checker reports both cases.
+The RTL drops a correction that finds the queue full. A late correction stays
+at the head and holds back the entries behind it until the sample count wraps
+round to its target.
+
+Farrow filter
+~~~~~~~~~~~~~
+
+The interpolant of sample ``n`` is the cubic through ``x[n-3]``, ``x[n-2]``,
+``x[n-1]`` and ``x[n]`` evaluated at ``(n - 2) + mu``, in the middle interval.
+The two rails are computed alike. Let ``a = x[n-3]``, ``b = x[n-2]``,
+``c = x[n-1]`` and ``d = x[n]`` as 16-bit integers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 58 12 18
+
+   * - Value
+     - Definition
+     - Width
+     - Scale
+   * - ``m``
+     - ``min(floor((mu + 2^12) / 2^13), 2^17 - 1)``
+     - 17, unsigned
+     - ``2^-17``
+   * - ``t``
+     - ``floor(((d - a) * 43691 + 2^16) / 2^17)``
+     - 16
+     - ``2^-16``
+   * - ``c3``
+     - ``t + (b - c)``
+     - 18
+     - ``2^-16``
+   * - ``c2``
+     - ``a + c - 2 b``
+     - 18
+     - ``2^-16``
+   * - ``c1``
+     - ``2 (c - b) - c2 - c3``
+     - 18
+     - ``2^-16``
+   * - ``h2``
+     - ``c2 + floor((c3 * m + 2^16) / 2^17)``
+     - 18
+     - ``2^-16``
+   * - ``h1``
+     - ``floor((h2 * m + c1 * 2^17 + 2^17) / 2^18)``
+     - 18
+     - ``2^-15``
+   * - ``y``
+     - ``sat_16(floor((h1 * m + b * 2^17 + 2^16) / 2^17))``
+     - 16
+     - ``2^-15``
+
+``43691`` is ``2^18 / 6`` rounded, so ``t`` approximates ``(d - a) / 6`` and
+``c3``, ``c2`` and ``c1`` are the Lagrange coefficients of ``mu^3``, ``mu^2``
+and ``mu``. Because ``c1`` is derived from the other two, the cubic passes
+exactly through ``b`` at ``mu`` = 0 and through ``c`` at ``mu`` = 1 whatever the
+rounding of ``t``. No intermediate value can overflow its width for any
+input, so only ``y`` is saturated. Before saturation, the cubic can exceed
+full scale by up to 25 % for full-scale inputs.
+
+Compared with the exact cubic through the same 16-bit samples at the exact
+``mu``, clipped to the Q1.15 range, ``y`` is in error by at most 1.67 LSB for
+any input. The terms are the rounding of ``m`` (0.29 LSB, from the largest
+slope of the cubic, 2.33 full scale per sample), of ``t`` and of the
+constant (0.13 LSB), of ``h2`` (0.25 LSB), of ``h1`` (0.5 LSB) and of ``y``
+(0.5 LSB).
+
+Outputs and timing
+~~~~~~~~~~~~~~~~~~
+
+The interpolant of a sample whose token is at the input in cycle ``s`` is on
+``itp_*`` in cycle ``s + 10`` (``PZL_ITP_LAT``), so the order of interpolants
+is the order of their samples.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 58
+
+   * - Output
+     - Cycle
+     - Value
+   * - ``itp_valid``, ``itp_slot``
+     - ``s + 10``
+     - ``strobe`` of the sample, its carrier
+   * - ``itp_scnt``
+     - ``s + 10``
+     - ``mf_scnt`` of the sample
+   * - ``itp_ontime``, ``itp_first``, ``itp_apply``
+     - ``s + 10``
+     - ``ontime``, ``itp_first`` and ``mark`` of the sample
+   * - ``itp_i``, ``itp_q``
+     - ``s + 10``
+     - ``y`` of each rail
+   * - ``itp_mark_valid``, ``itp_mark_slot``
+     - ``s``
+     - ``mark``, the carrier
+   * - ``itp_mark_target``
+     - ``s``
+     - ``n + K_A`` modulo 256, ``K_A = 16 / N + 1``
+   * - ``itp_applied_valid``, ``itp_applied_slot``
+     - ``s``
+     - ``mark``, the carrier
+
+The mark and the apply report are decoded from the input token and the
+registered state in the same cycle, so they have no register between
+``mf_*`` and the ingress. The state of a carrier is read in cycle ``s`` and
+written back by the edge that ends ``s + 4``, so the tokens of one carrier
+must be at least five cycles apart, which the slot order guarantees.

@@ -1,0 +1,30 @@
+// interpolator localparams, included after NUM_CARRIERS is declared
+
+// nco
+localparam [PZL_STEP_W-1:0] PZL_ITP_ONE     = 32'h4000_0000;
+localparam [PZL_STEP_W-1:0] PZL_ITP_W_MAX   = 32'hFFFF_FFFF;
+localparam [PZL_STEP_W-1:0] PZL_ITP_T_FIRST = 32'h8000_0000;
+localparam PZL_ITP_INT_W   = PZL_STEP_W - PZL_MU_W;
+localparam PZL_ITP_HALF_W  = PZL_STEP_W / 2;
+localparam PZL_ITP_SUM_W   = PZL_STEP_W + 2;
+
+// correction queue
+localparam PZL_ITP_QUEUE_AW = $clog2(PZL_CORR_QUEUE);
+localparam PZL_ITP_COUNT_W  = PZL_ITP_QUEUE_AW + 1;
+
+// farrow filter
+localparam PZL_ITP_FMU_W      = 17;
+localparam PZL_ITP_MU_DROP    = PZL_MU_W - PZL_ITP_FMU_W - 1;
+localparam PZL_ITP_COEF_W     = 18;
+localparam PZL_ITP_DIFF_W     = PZL_DATA_W + 1;
+localparam PZL_ITP_SIXTH_W    = 17;
+localparam [PZL_ITP_SIXTH_W-1:0] PZL_ITP_SIXTH = 17'd43691;
+localparam PZL_ITP_SIXTH_SHIFT = 17;
+localparam PZL_ITP_HORNER_SHIFT = 17;
+localparam PZL_ITP_PRODUCT_W  = 2 * PZL_ITP_COEF_W;
+localparam PZL_ITP_HIST       = 3;
+
+// timing
+localparam PZL_ITP_LAT  = 10;
+localparam PZL_ITP_K_A  = PZL_MARK_LEAD / NUM_CARRIERS + 1;
+localparam PZL_ITP_L_T  = (48 + NUM_CARRIERS - 1) / NUM_CARRIERS;
