@@ -1,4 +1,226 @@
 pzl_demap
 ---------
 
-To be written.
+The demapper turns each derotated symbol into hard decisions and max-log
+LLRs. The LLR scale comes from an M2M4 estimate of signal and noise power
+per carrier. The averages are updated in a short read-modify-write at the
+entry of the unit, and the values that a symbol read (the averages through
+the previous symbol) travel with it through ``pzl_sqrt`` and ``pzl_recip``
+to the LLR stage, so ``D_E`` is 1 without a per-carrier queue.
+
+Below, ``bitlen(v)`` is the number of bits of an unsigned ``v`` without
+leading zeros (``bitlen(0) = 0``), and ``isqrt(v)`` is ``floor(sqrt(v))``.
+
+Per-carrier state
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - State
+     - Width
+     - Meaning
+   * - ``M2``
+     - 25
+     - Average of ``p2`` with 8 fraction bits
+   * - ``M4``
+     - 30
+     - Average of ``p4``
+   * - ``count``
+     - 15
+     - Symbols in the averages, saturating at 32767
+   * - ``hold_gain``
+     - 18
+     - Held gain mantissa ``G``
+   * - ``hold_exp``
+     - 5
+     - Held gain exponent ``H``
+   * - ``esn0``
+     - 16
+     - Es/N0 used by the last symbol, unsigned Q8.8, read back as
+       ``dmp_esn0`` and ``ESN0``
+   * - active ``MOD``, ``APSK``
+     - 2, 48
+     - Active copy of the committed fields
+
+Reset clears every state to zero and sets the active copy to the ``CFG``
+reset value and zero constants.
+
+Configuration
+~~~~~~~~~~~~~
+
+A token with ``apply`` set loads the active copy of its carrier from
+``ctx_shadow_cfg`` and ``ctx_shadow_apsk`` and is processed with the new
+fields. ``dmp_applied_valid`` is high in the cycle after ``cpr_valid`` of
+that token. ``ctx_direct_apply`` loads the active copy in its own cycle.
+``LLR_SCALE`` and ``EST`` are sampled when the token enters the unit.
+
+The averages restart when a token has ``first`` set, and when an apply
+(marked or direct) changes ``MOD`` or the 16-APSK constants. A restart sets
+``count`` to 0. For a marked apply, the token that carries it already sees
+``count`` = 0.
+
+``ctx_shadow_apsk`` carries three unsigned Q2.14 constants that the ring
+ratio unit derives from ``RING`` (``gamma``): ``[15:0]`` the inner radius
+``R1 = 2 / sqrt(1 + 3 gamma^2)``, ``[31:16]`` the outer radius
+``R2 = gamma R1`` and ``[47:32]`` ``1 / (2 - k_a)`` with
+``k_a = (4 R1^4 + 12 R2^4) / 16``. Only the restart rule uses them at
+present.
+
+Estimator update
+~~~~~~~~~~~~~~~~
+
+Let ``n`` be the carrier's ``count`` as read (0 after a restart) and
+``z = (z_I, z_Q)`` the input symbol. The symbol is folded into the averages
+with weight ``2^-w``:
+
+``p2 = min((z_I^2 + z_Q^2) >> 14, 2^17 - 1)``
+
+``p4 = (p2 p2) >> 4``
+
+``w = min(bitlen(n), SHIFT)``
+
+``M2' = M2 + step(256 p2 - M2)``
+
+``M4' = M4 + step(p4 - M4)``
+
+``count' = min(n + 1, 32767)``
+
+with ``step(v) = v`` for ``w = 0`` and ``step(v) = (v + 2^(w-1)) >>> w``
+otherwise. The steps are rounded because a floored step makes an average
+settle ``2^(w-1)`` LSB low, which is a large error for ``M4`` at low
+amplitude.
+
+``SHIFT``, ``FLOOR`` and ``M2MIN`` are the fields of ``EST``. The first
+symbol after a restart has ``w = 0`` and sets each average to its own
+value, and ``w`` is ``ceil(log2(n + 1))`` until it reaches ``SHIFT``, so the
+weights always sum to one. At ``A_NOM``, ``p2`` is 4096.
+
+Scale
+~~~~~
+
+The scale of a symbol is computed from ``M2``, ``M4`` and ``n`` as read, in
+a floating format so that the square roots and the reciprocal work on
+normalized operands.
+
+#. ``j`` is the largest integer in ``[0, 13]`` for which ``M2 4^j < 2^26``.
+#. ``m = (M2 4^j) >> 11``, 15 bits.
+#. ``X = min((M4 16^j) >> 2, 2^31 - 1)``.
+#. ``R = max(2 m^2 - X, 0)``, the radicand for ``k_a = 1``.
+#. ``S = isqrt(R)``, the signal power in units of ``m``.
+#. ``N = max(m - S, max(m >> FLOOR, 1))``, the noise power.
+#. ``e`` is the integer in ``[1, 15]`` with ``2^15 <= N 2^e < 2^16``.
+#. ``r = floor((2^31 - 1) / (N 2^e))`` from ``pzl_recip``, so
+   ``2^15 <= r < 2^16``.
+#. ``a = isqrt(S 2^15)``, the amplitude, from a second ``pzl_sqrt``.
+#. ``G = (a r) >> 14`` (18 bits) and ``H = j + e``.
+#. ``q = min((S r) >> (23 - e), 65535)``, Es/N0 in Q8.8.
+
+In these terms the amplitude over noise power ``A / N`` in input units is
+``G 2^(H - 33)``, and Es/N0 is ``S / N``. Because ``m`` has at least 13 bits,
+``N`` is resolved to about ``(1 + Es/N0) 2^-13`` of itself, which is about
+1% at 20 dB. ``M4`` is an integer in units of 16 ``p2^2``, so at a quarter of
+``A_NOM`` its rounding noise moves the estimate by up to about 0.1 dB around
+12 dB.
+
+The estimate is used when ``n >= 64`` and ``M2 >= 256 M2MIN``. Otherwise the
+carrier holds its scale. The held values take effect as follows, at the LLR
+stage of each token:
+
+#. A token with ``first`` set first replaces the held values by the default
+   ``hold_gain`` = 163840, ``hold_exp`` = 6 and ``esn0`` = 2560, which is
+   ``A = A_NOM`` at Es/N0 = 10 dB.
+#. If the estimate is used, ``(G, H, q)`` is written to
+   ``(hold_gain, hold_exp, esn0)``.
+#. The symbol uses ``hold_gain``, ``hold_exp`` and ``esn0`` after these
+   steps.
+
+The restart rule keeps the held scale across an apply, so a modulation
+change demaps with the previous scale until the new averages cover 64
+symbols.
+
+LLRs and decisions
+~~~~~~~~~~~~~~~~~~
+
+With ``G`` and ``H`` the gain that the symbol uses, ``SCALE`` the unsigned
+Q8.8 value in ``LLR_SCALE[15:0]`` and ``K`` the modulation constant:
+
+``F = ((K SCALE) >> 14) G``, 36 bits
+
+``f = max(bitlen(F) - 18, 0)``, ``F_m = F >> f``, ``T = 41 - f - H``
+
+``LLR_b = sat_6(round(c_b F_m 2^-T))``
+
+in which ``round(v)`` is ``floor(v + 1/2)`` and is exact for ``T <= 0``.
+The LLR, hard decision and constants per modulation are
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 30 42
+
+   * - ``MOD``
+     - ``K``
+     - ``c_b``
+     - Hard decision
+   * - BPSK
+     - 65536 (4)
+     - ``c_0 = z_I``
+     - ``b0 = 1`` when ``z_I < 0``
+   * - QPSK
+     - 46341 (2 sqrt 2)
+     - ``c_0 = z_I``, ``c_1 = z_Q``
+     - ``b0 = 1`` when ``z_I < 0``, ``b1 = 1`` when ``z_Q < 0``
+   * - 8-PSK, 16-APSK
+     - not built
+     - every LLR 0
+     - 0
+
+This is ``(K / 2^14) (SCALE / 256) (A / N) c_b``, the exact max-log LLR for
+points ``+-A`` (BPSK) and ``A (+-1 +- j) / sqrt(2)`` (QPSK) in the labelling
+of EN 302 307-1, clause 5.4, positive for a 0. The reset value of
+``LLR_SCALE`` is 0x00000200 (2.0), so one LLR step is half a unit of natural
+log-likelihood.
+
+Output and timing
+~~~~~~~~~~~~~~~~~
+
+``dmp_valid`` follows ``cpr_valid`` by exactly 52 cycles. ``dmp_llr``
+holds ``LLR0`` in ``[5:0]`` to ``LLR3`` in ``[23:18]`` with unused LLRs
+zero, ``dmp_hard`` bit ``i`` is ``b_i`` with unused bits zero, and
+``dmp_mod``, ``dmp_apply``, ``dmp_tlock`` and ``dmp_clock`` are the token's.
+
+The averages are read one cycle after ``cpr_valid`` and written seven cycles
+later. The held scale and ``esn0`` are read and written in one stage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Register
+     - Reset
+     - Fields
+   * - ``LLR_SCALE``
+     - 0x00000200
+     - ``[15:0]`` unsigned Q8.8
+   * - ``EST``
+     - 0x00004088
+     - ``SHIFT`` 8, ``FLOOR`` 8, ``M2MIN`` 64
+
+Not built yet
+~~~~~~~~~~~~~
+
+Decisions and LLRs for 8-PSK and 16-APSK are not built, and those symbols
+leave with zero LLRs and hard bits. The estimator uses ``k_a = 1`` for every
+modulation, which is wrong for 16-APSK, where the radicand must be scaled by
+``1 / (2 - k_a)`` from ``ctx_shadow_apsk``.
+
+Square root and reciprocal
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``pzl_sqrt #(W)`` returns ``isqrt(x)`` of a ``2W``-bit unsigned input by the
+restoring digit recurrence, one result bit per stage, ``W`` cycles after the
+input. ``pzl_recip #(W)`` returns ``floor((2^(2W-1) - 1) / d)`` for
+``2^(W-1) <= d < 2^W`` by the restoring division recurrence, one quotient bit
+per stage, ``W`` cycles after the input. Both are exact, and both take a
+valid that travels with the data. The demapper uses ``W`` = 16.

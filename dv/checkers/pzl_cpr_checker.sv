@@ -1,0 +1,118 @@
+module pzl_cpr_checker #(
+    parameter NUM_CARRIERS = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ted_valid,
+    input logic [$clog2(NUM_CARRIERS)-1:0] ted_slot,
+    input logic ted_first,
+    input logic ted_apply,
+    input logic ted_tlock,
+    input logic cpr_valid,
+    input logic [$clog2(NUM_CARRIERS)-1:0] cpr_slot,
+    input logic cpr_first,
+    input logic cpr_apply,
+    input logic cpr_tlock,
+    input logic cpr_applied_valid,
+    input logic [$clog2(NUM_CARRIERS)-1:0] cpr_applied_slot,
+    input logic [NUM_CARRIERS-1:0] cpr_acquiring,
+    input logic valid_s0,
+    input logic [$clog2(NUM_CARRIERS)-1:0] slot_s0,
+    input logic apply_s0,
+    input logic write_s11,
+    input logic [$clog2(NUM_CARRIERS)-1:0] slot_s11
+);
+
+  `include "pzl_defs.vh"
+  `include "pzl_cpr_defs.vh"
+
+  localparam SLOT_W = $clog2(NUM_CARRIERS);
+  localparam SPACING = 2 * NUM_CARRIERS;
+  localparam SPACING_W = $clog2(SPACING) + 1;
+
+  // cycles since the last read and the last write of each carrier
+  logic [SPACING_W-1:0] since_read[NUM_CARRIERS];
+  logic [SPACING_W-1:0] since_write[NUM_CARRIERS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        since_read[carrier]  <= SPACING_W'(SPACING);
+        since_write[carrier] <= SPACING_W'(SPACING);
+      end
+    end else begin
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        if (valid_s0 && slot_s0 == SLOT_W'(carrier)) begin
+          since_read[carrier] <= SPACING_W'(1);
+        end else if (since_read[carrier] != SPACING_W'(SPACING)) begin
+          since_read[carrier] <= since_read[carrier] + 1'b1;
+        end
+        if (write_s11 && slot_s11 == SLOT_W'(carrier)) begin
+          since_write[carrier] <= SPACING_W'(1);
+        end else if (since_write[carrier] != SPACING_W'(SPACING)) begin
+          since_write[carrier] <= since_write[carrier] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // the loop state of a carrier is read again only after its write
+  pzl_cpr_read_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_s0 |-> since_read[slot_s0] == SPACING_W'(SPACING))
+  else $error("pzl_cpr: carrier %0d read again after %0d cycles", slot_s0, since_read[slot_s0]);
+
+  pzl_cpr_write_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_s11 |-> since_write[slot_s11] == SPACING_W'(SPACING))
+  else $error("pzl_cpr: carrier %0d written again after %0d cycles", slot_s11, since_write[slot_s11]);
+
+  // fixed latency
+  pzl_cpr_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ted_valid |-> ##PZL_CPR_LAT (cpr_valid && cpr_slot == $past(ted_slot, PZL_CPR_LAT)
+                                 && cpr_first == $past(ted_first, PZL_CPR_LAT)
+                                 && cpr_apply == $past(ted_apply, PZL_CPR_LAT)
+                                 && cpr_tlock == $past(ted_tlock, PZL_CPR_LAT)))
+  else $error("pzl_cpr: token of slot %0d not delivered after %0d cycles", $past(ted_slot, PZL_CPR_LAT), PZL_CPR_LAT);
+
+  pzl_cpr_no_extra_token :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpr_valid |-> $past(ted_valid, PZL_CPR_LAT))
+  else $error("pzl_cpr: token without an input token");
+
+  pzl_cpr_apply_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpr_applied_valid == (valid_s0 && apply_s0) && (!cpr_applied_valid || cpr_applied_slot == slot_s0))
+  else $error("pzl_cpr: apply report does not match the loaded token");
+
+  pzl_cpr_not_acquiring :
+  assert property (@(posedge clk) disable iff (!rst_n) cpr_acquiring == '0)
+  else $error("pzl_cpr: acquisition flag set without an acquisition state machine");
+
+endmodule
+
+bind pzl_cpr pzl_cpr_checker #(
+    .NUM_CARRIERS(NUM_CARRIERS)
+) u_pzl_cpr_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ted_valid        (ted_valid),
+    .ted_slot         (ted_slot),
+    .ted_first        (ted_first),
+    .ted_apply        (ted_apply),
+    .ted_tlock        (ted_tlock),
+    .cpr_valid        (cpr_valid),
+    .cpr_slot         (cpr_slot),
+    .cpr_first        (cpr_first),
+    .cpr_apply        (cpr_apply),
+    .cpr_tlock        (cpr_tlock),
+    .cpr_applied_valid(cpr_applied_valid),
+    .cpr_applied_slot (cpr_applied_slot),
+    .cpr_acquiring    (cpr_acquiring),
+    .valid_s0         (valid_s0),
+    .slot_s0          (slot_s0),
+    .apply_s0         (apply_s0),
+    .write_s11        (write_s11),
+    .slot_s11         (slot_s11)
+);

@@ -1,0 +1,375 @@
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <random>
+#include <vector>
+
+#include "Vpzl_cpr.h"
+#include "cpr_ref.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kCarriers = 8;
+constexpr int kLatency = 13;
+constexpr int kSpacing = 2 * kCarriers;
+constexpr uint32_t kCloopReset = 0x0DA806C4;
+constexpr uint32_t kCacqReset = 0x00880A80;
+constexpr uint32_t kClockReset = 0x00083050;
+constexpr double kNominal = 8192.0;
+
+struct Expected {
+  uint64_t due;
+  int slot;
+  bool first;
+  bool apply;
+  bool tlock;
+  CprRef::Output out;
+  uint32_t freq;
+  bool lock;
+};
+
+struct Signal {
+  double amplitude = kNominal;
+  double phase = 0.0;
+  double freq = 0.0;
+  double noise = 0.0;
+  bool raw = false;
+  int mod = 1;
+};
+
+class Bench {
+ public:
+  explicit Bench(uint32_t seed) : rng_(seed), ref_(kCarriers, kCloopReset, kCacqReset) {
+    top_ = new Vpzl_cpr;
+    for (int slot = 0; slot < kCarriers; ++slot) {
+      shadow_cfg_[slot] = 0x22;
+      shadow_cloop_[slot] = kCloopReset;
+      shadow_cacq_[slot] = kCacqReset;
+      last_token_[slot] = -1000;
+    }
+    clock_reg_ = kClockReset;
+    top_->clk = 0;
+    top_->rst_n = 1;
+    drive_idle();
+    top_->eval();
+    top_->rst_n = 0;
+    top_->eval();
+    edge();
+    top_->rst_n = 1;
+    top_->eval();
+    for (int cycle = 0; cycle < 3; ++cycle) edge();
+  }
+
+  ~Bench() {
+    top_->final();
+    delete top_;
+  }
+
+  void drive_idle() {
+    top_->ted_valid = 0;
+    top_->ted_slot = 0;
+    top_->ted_first = 0;
+    top_->ted_apply = 0;
+    top_->ted_i = 0;
+    top_->ted_q = 0;
+    top_->ted_tlock = 0;
+    top_->ctx_direct_apply = 0;
+    for (int slot = 0; slot < kCarriers; ++slot) {
+      top_->ctx_shadow_cfg[slot] = shadow_cfg_[slot];
+      top_->ctx_shadow_cloop[slot] = shadow_cloop_[slot];
+      top_->ctx_shadow_cacq[slot] = shadow_cacq_[slot];
+    }
+    top_->ctx_clock = clock_reg_;
+  }
+
+  void edge() {
+    top_->clk = 1;
+    top_->eval();
+    top_->clk = 0;
+    top_->eval();
+    ++cycle_;
+  }
+
+  int16_t quantize(double value) {
+    long rounded = std::lround(value);
+    if (rounded > 32767) return 32767;
+    if (rounded < -32768) return -32768;
+    return static_cast<int16_t>(rounded);
+  }
+
+  void symbol(int slot, int16_t* x_i, int16_t* x_q) {
+    Signal& signal = signals_[slot];
+    if (signal.raw) {
+      *x_i = static_cast<int16_t>(rng_() & 0xFFFF);
+      *x_q = static_cast<int16_t>(rng_() & 0xFFFF);
+      return;
+    }
+    int order = signal.mod == 0 ? 2 : (signal.mod == 1 ? 4 : 8);
+    double offset = signal.mod == 1 ? M_PI / 4 : 0.0;
+    int point = static_cast<int>(rng_() % order);
+    double angle = offset + 2.0 * M_PI * point / order + signal.phase;
+    std::normal_distribution<double> gauss(0.0, signal.noise);
+    *x_i = quantize(signal.amplitude * std::cos(angle) + gauss(rng_));
+    *x_q = quantize(signal.amplitude * std::sin(angle) + gauss(rng_));
+    signal.phase += 2.0 * M_PI * signal.freq;
+  }
+
+  // one cycle: drive, let the token in s0 reach the model, check, clock
+  void step(bool random_config) {
+    drive_idle();
+    int slot = static_cast<int>(cycle_ % kCarriers);
+    bool quiet = cycle_ < quiet_until_[slot];
+
+    if (random_config && (rng_() % 4000) == 0) {
+      clock_reg_ = (rng_() & 0xFFFF) | ((rng_() % 16) << 16);
+      top_->ctx_clock = clock_reg_;
+    }
+
+    // direct apply to a carrier with no token in flight
+    int direct = -1;
+    if (random_config && (rng_() % 3000) == 0) {
+      int candidate = static_cast<int>(rng_() % kCarriers);
+      if (static_cast<int64_t>(cycle_) - last_token_[candidate] > kLatency + 1 && candidate != slot) {
+        randomize_shadow(candidate);
+        direct = candidate;
+        top_->ctx_direct_apply = 1u << candidate;
+        needs_first_[candidate] = (rng_() % 2) == 0;
+      }
+    }
+
+    bool send = !quiet && enabled_[slot] && static_cast<int64_t>(cycle_) - last_token_[slot] >= kSpacing &&
+                (rng_() % 8) != 0;
+    if (send) {
+      int16_t x_i = 0;
+      int16_t x_q = 0;
+      symbol(slot, &x_i, &x_q);
+      bool apply = random_config && (rng_() % 300) == 0;
+      if (apply) randomize_shadow(slot);
+      bool first = needs_first_[slot] || (random_config && (rng_() % 5000) == 0);
+      needs_first_[slot] = false;
+      top_->ted_valid = 1;
+      top_->ted_slot = slot;
+      top_->ted_first = first;
+      top_->ted_apply = apply;
+      top_->ted_i = static_cast<uint16_t>(x_i);
+      top_->ted_q = static_cast<uint16_t>(x_q);
+      top_->ted_tlock = rng_() & 1;
+      last_token_[slot] = static_cast<int64_t>(cycle_);
+    }
+    for (int shadow_slot = 0; shadow_slot < kCarriers; ++shadow_slot) {
+      top_->ctx_shadow_cfg[shadow_slot] = shadow_cfg_[shadow_slot];
+      top_->ctx_shadow_cloop[shadow_slot] = shadow_cloop_[shadow_slot];
+      top_->ctx_shadow_cacq[shadow_slot] = shadow_cacq_[shadow_slot];
+    }
+    top_->eval();
+
+    // token of the previous cycle is in s0 now and reads the shadows
+    if (pending_valid_) {
+      if (pending_apply_) {
+        ref_.load(pending_slot_, shadow_cfg_[pending_slot_], shadow_cloop_[pending_slot_], shadow_cacq_[pending_slot_]);
+      }
+      Expected expected;
+      expected.due = cycle_ - 1 + kLatency;
+      expected.slot = pending_slot_;
+      expected.first = pending_first_;
+      expected.apply = pending_apply_;
+      expected.tlock = pending_tlock_;
+      expected.out = ref_.process(pending_slot_, pending_i_, pending_q_, pending_first_, pending_clock_);
+      expected.freq = ref_.carrier(pending_slot_).freq;
+      expected.lock = ref_.carrier(pending_slot_).lock;
+      queue_.push_back(expected);
+      if (!top_->cpr_applied_valid != !pending_apply_ || (pending_apply_ && top_->cpr_applied_slot != pending_slot_)) {
+        fail("apply report");
+      }
+    }
+    if (direct >= 0) {
+      ref_.load(direct, shadow_cfg_[direct], shadow_cloop_[direct], shadow_cacq_[direct]);
+    }
+    check_output();
+
+    pending_valid_ = send;
+    if (send) {
+      pending_slot_ = slot;
+      pending_first_ = top_->ted_first;
+      pending_apply_ = top_->ted_apply;
+      pending_tlock_ = top_->ted_tlock;
+      pending_i_ = static_cast<int16_t>(top_->ted_i);
+      pending_q_ = static_cast<int16_t>(top_->ted_q);
+      pending_clock_ = clock_reg_;
+    }
+    edge();
+  }
+
+  void check_output() {
+    if (!queue_.empty() && queue_.front().due == cycle_) {
+      Expected expected = queue_.front();
+      queue_.pop_front();
+      ++checked_;
+      if (!top_->cpr_valid) fail("missing token");
+      if (top_->cpr_slot != expected.slot || top_->cpr_first != expected.first || top_->cpr_apply != expected.apply ||
+          top_->cpr_tlock != expected.tlock) {
+        fail("token fields");
+      }
+      if (static_cast<int16_t>(top_->cpr_i) != expected.out.z_i || static_cast<int16_t>(top_->cpr_q) != expected.out.z_q) {
+        std::printf("slot %d got (%d, %d) expected (%d, %d)\n", expected.slot, static_cast<int16_t>(top_->cpr_i),
+                    static_cast<int16_t>(top_->cpr_q), expected.out.z_i, expected.out.z_q);
+        fail("derotated symbol");
+      }
+      if (top_->cpr_clock != expected.out.clock) fail("carrier lock on the token");
+      if (top_->cpr_freq[expected.slot] != expected.freq) {
+        std::printf("slot %d freq 0x%08x expected 0x%08x\n", expected.slot, top_->cpr_freq[expected.slot], expected.freq);
+        fail("frequency readback");
+      }
+      if (((top_->cpr_lock >> expected.slot) & 1) != expected.lock) fail("lock readback");
+      if (top_->cpr_acquiring != 0) fail("acquiring readback");
+    } else if (top_->cpr_valid) {
+      fail("unexpected token");
+    }
+  }
+
+  void randomize_shadow(int slot) {
+    static const int kMods[] = {0, 1, 1, 1, 2, 3};
+    int mod = kMods[rng_() % 6];
+    shadow_cfg_[slot] = 1u | (static_cast<uint32_t>(mod) << 1) | (rng_() & 0xF8);
+    uint32_t choice = rng_() % 3;
+    if (choice == 0) {
+      shadow_cloop_[slot] = kCloopReset;
+    } else if (choice == 1) {
+      shadow_cloop_[slot] = rng_() & 0x1FFF1FFF;
+    } else {
+      shadow_cloop_[slot] = (rng_() % 256) | ((4 + rng_() % 6) << 8) | ((rng_() % 256) << 16) | ((10 + rng_() % 8) << 24);
+    }
+    shadow_cacq_[slot] = rng_() & 0x00FF1FFF;
+    signals_[slot].mod = mod;
+  }
+
+  void fail(const char* what) {
+    std::printf("FAIL cycle %llu: %s\n", static_cast<unsigned long long>(cycle_), what);
+    std::exit(1);
+  }
+
+  void enable(int slot, const Signal& signal) {
+    signals_[slot] = signal;
+    enabled_[slot] = true;
+    needs_first_[slot] = true;
+  }
+
+  void set_shadow(int slot, uint32_t cfg, uint32_t cloop) {
+    shadow_cfg_[slot] = cfg;
+    shadow_cloop_[slot] = cloop;
+    top_->ctx_direct_apply = 0;
+  }
+
+  void direct_apply_all() {
+    drive_idle();
+    top_->ctx_direct_apply = (1u << kCarriers) - 1;
+    top_->eval();
+    for (int slot = 0; slot < kCarriers; ++slot) {
+      ref_.load(slot, shadow_cfg_[slot], shadow_cloop_[slot], shadow_cacq_[slot]);
+    }
+    check_output();
+    edge();
+  }
+
+  void drain() {
+    for (int cycle = 0; cycle < 2 * kLatency; ++cycle) {
+      for (int slot = 0; slot < kCarriers; ++slot) quiet_until_[slot] = cycle_ + 2 * kLatency;
+      step(false);
+    }
+  }
+
+  uint32_t freq_readback(int slot) { return top_->cpr_freq[slot]; }
+  bool lock_readback(int slot) { return (top_->cpr_lock >> slot) & 1; }
+  uint64_t checked() const { return checked_; }
+  uint64_t cycle() const { return cycle_; }
+  Signal& signal(int slot) { return signals_[slot]; }
+
+ private:
+  std::mt19937 rng_;
+  CprRef ref_;
+  Vpzl_cpr* top_ = nullptr;
+  uint64_t cycle_ = 0;
+  uint64_t checked_ = 0;
+  uint32_t shadow_cfg_[kCarriers];
+  uint32_t shadow_cloop_[kCarriers];
+  uint32_t shadow_cacq_[kCarriers];
+  uint32_t clock_reg_;
+  int64_t last_token_[kCarriers];
+  uint64_t quiet_until_[kCarriers] = {};
+  bool enabled_[kCarriers] = {};
+  bool needs_first_[kCarriers] = {};
+  Signal signals_[kCarriers];
+  std::deque<Expected> queue_;
+  bool pending_valid_ = false;
+  int pending_slot_ = 0;
+  bool pending_first_ = false;
+  bool pending_apply_ = false;
+  bool pending_tlock_ = false;
+  int16_t pending_i_ = 0;
+  int16_t pending_q_ = 0;
+  uint32_t pending_clock_ = 0;
+};
+
+// QPSK and BPSK carriers with frequency offsets must lock and track
+int run_tracking(uint32_t seed) {
+  Bench bench(seed);
+  const double offsets[kCarriers] = {0.0, 1.0e-3, -1.5e-3, 2.5e-3, -0.5e-3, 1.2e-3, 0.3e-3, -2.0e-3};
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    Signal signal;
+    signal.mod = (slot == 5) ? 0 : 1;
+    signal.freq = offsets[slot];
+    signal.phase = 0.7 * slot;
+    signal.noise = kNominal * std::pow(10.0, -15.0 / 20.0) / std::sqrt(2.0);
+    bench.set_shadow(slot, 0x01u | (static_cast<uint32_t>(signal.mod) << 1), kCloopReset);
+    bench.enable(slot, signal);
+  }
+  bench.direct_apply_all();
+  for (int cycle = 0; cycle < 200000; ++cycle) bench.step(false);
+  bench.drain();
+  int failures = 0;
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    double estimate = static_cast<int32_t>(bench.freq_readback(slot)) / 4294967296.0;
+    bool locked = bench.lock_readback(slot);
+    std::printf("tracking slot %d offset %+.5f estimate %+.6f lock %d\n", slot, offsets[slot], estimate, locked);
+    if (!locked || std::fabs(estimate - offsets[slot]) > 1.0e-4) ++failures;
+  }
+  std::printf("tracking: %llu tokens checked against the reference\n", static_cast<unsigned long long>(bench.checked()));
+  return failures;
+}
+
+// random configuration, applies, direct applies, restarts and raw inputs
+int run_random(uint32_t seed) {
+  Bench bench(seed);
+  std::mt19937 rng(seed * 7 + 1);
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    Signal signal;
+    signal.mod = 1;
+    signal.amplitude = kNominal * (0.25 + 1.75 * (rng() % 1000) / 1000.0);
+    signal.freq = ((static_cast<int>(rng() % 2001) - 1000) / 1000.0) * 0.01;
+    signal.noise = kNominal * (rng() % 100) / 200.0;
+    signal.raw = (slot == 7);
+    bench.enable(slot, signal);
+  }
+  for (int cycle = 0; cycle < 300000; ++cycle) bench.step(true);
+  bench.drain();
+  std::printf("random: %llu tokens checked against the reference\n", static_cast<unsigned long long>(bench.checked()));
+  return 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  int failures = run_tracking(1);
+  failures += run_random(2);
+  failures += run_random(3);
+  if (failures != 0) {
+    std::printf("FAIL: %d carriers did not track\n", failures);
+    return 1;
+  }
+  std::printf("PASS unit-cpr\n");
+  return 0;
+}

@@ -1,0 +1,20 @@
+CPR_TEST_DIR := build/unit-cpr
+CPR_TEST_CARRIERS := 8
+
+CPR_TEST_SOURCES := \
+	rtl/pzl_cpr.v \
+	dv/checkers/pzl_cpr_checker.sv
+
+CPR_TEST_MAIN := dv/unit/cpr/cpr_tb.cpp
+
+.PHONY: unit-cpr
+
+unit-cpr: $(CPR_TEST_SOURCES) $(CPR_TEST_MAIN) dv/unit/cpr/cpr_ref.h rtl/include/pzl_sine_table.vh
+	@mkdir -p $(CPR_TEST_DIR)
+	$(VERILATOR) --cc --exe --build -j 2 --assert -Wno-fatal \
+	  $(LINT_WAIVERS) +incdir+rtl/include -GNUM_CARRIERS=$(CPR_TEST_CARRIERS) \
+	  -CFLAGS "-std=c++17 -O1 -I$(CURDIR)/dv/unit/cpr" \
+	  $(CPR_TEST_SOURCES) $(CURDIR)/$(CPR_TEST_MAIN) \
+	  --top-module pzl_cpr --Mdir $(CPR_TEST_DIR)/n$(CPR_TEST_CARRIERS) -o tb_cpr \
+	  > $(CPR_TEST_DIR)/build.log 2>&1 || { cat $(CPR_TEST_DIR)/build.log; exit 1; }
+	$(CPR_TEST_DIR)/n$(CPR_TEST_CARRIERS)/tb_cpr

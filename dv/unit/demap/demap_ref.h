@@ -1,0 +1,176 @@
+#ifndef DEMAP_REF_H
+#define DEMAP_REF_H
+
+#include <algorithm>
+#include <cstdint>
+#include <vector>
+
+// demapper reference, written from doc/datapath/demap.rst
+namespace demap_ref {
+
+inline uint64_t isqrt(uint64_t value) {
+  uint64_t root = 0;
+  uint64_t bit = 1ull << 62;
+  while (bit > value) bit >>= 2;
+  while (bit != 0) {
+    if (value >= root + bit) {
+      value -= root + bit;
+      root = (root >> 1) + bit;
+    } else {
+      root >>= 1;
+    }
+    bit >>= 2;
+  }
+  return root;
+}
+
+inline int bitlen(uint64_t value) {
+  int length = 0;
+  while (value != 0) {
+    ++length;
+    value >>= 1;
+  }
+  return length;
+}
+
+inline uint64_t recip(uint64_t divisor) { return ((1ull << 31) - 1) / divisor; }
+
+struct Output {
+  uint32_t llr;
+  uint32_t hard;
+  uint32_t mod;
+};
+
+class DemapRef {
+ public:
+  struct Carrier {
+    uint64_t m2 = 0;
+    uint64_t m4 = 0;
+    uint32_t count = 0;
+    uint32_t hold_gain = 0;
+    uint32_t hold_exp = 0;
+    uint32_t esn0 = 0;
+    uint32_t mod = 1;
+    uint64_t apsk = 0;
+  };
+
+  explicit DemapRef(int num_carriers) : carriers_(num_carriers) {}
+
+  const Carrier& carrier(int slot) const { return carriers_[slot]; }
+
+  void direct_apply(int slot, uint32_t cfg, uint64_t apsk) {
+    Carrier& state = carriers_[slot];
+    uint32_t mod = (cfg >> 1) & 3;
+    if (mod != state.mod || apsk != state.apsk) state.count = 0;
+    state.mod = mod;
+    state.apsk = apsk;
+  }
+
+  static uint32_t sat6(int64_t value) {
+    if (value > 31) value = 31;
+    if (value < -32) value = -32;
+    return static_cast<uint32_t>(value) & 0x3F;
+  }
+
+  Output process(int slot, int16_t z_i, int16_t z_q, bool first, bool apply, uint32_t shadow_cfg,
+                 uint64_t shadow_apsk, uint32_t est, uint32_t llr_scale) {
+    Carrier& state = carriers_[slot];
+    uint32_t shadow_mod = (shadow_cfg >> 1) & 3;
+    bool restart = first || (apply && (shadow_mod != state.mod || shadow_apsk != state.apsk));
+    if (apply) {
+      state.mod = shadow_mod;
+      state.apsk = shadow_apsk;
+    }
+    uint32_t shift = est & 0xF;
+    uint32_t floor_shift = (est >> 4) & 0xF;
+    uint64_t m2_min = (est >> 8) & 0xFFFF;
+
+    // averages as read, then the update
+    uint64_t n = restart ? 0 : state.count;
+    uint64_t m2 = state.m2;
+    uint64_t m4 = state.m4;
+    uint64_t energy = static_cast<uint64_t>(int64_t(z_i) * z_i + int64_t(z_q) * z_q);
+    uint64_t p2 = std::min<uint64_t>(energy >> 14, (1u << 17) - 1);
+    uint64_t p4 = (p2 * p2) >> 4;
+    int weight = std::min<int>(bitlen(n), shift);
+    auto rounded_step = [weight](int64_t difference) {
+      return weight == 0 ? difference : (difference + (int64_t(1) << (weight - 1))) >> weight;
+    };
+    state.m2 = static_cast<uint64_t>(int64_t(m2) + rounded_step(int64_t(256 * p2) - int64_t(m2)));
+    state.m4 = static_cast<uint64_t>(int64_t(m4) + rounded_step(int64_t(p4) - int64_t(m4)));
+    state.count = static_cast<uint32_t>(std::min<uint64_t>(n + 1, 32767));
+
+    // scale
+    int j = 13;
+    while (j > 0 && (static_cast<unsigned __int128>(m2) << (2 * j)) >= (static_cast<unsigned __int128>(1) << 26)) --j;
+    uint64_t mantissa = static_cast<uint64_t>((static_cast<unsigned __int128>(m2) << (2 * j)) >> 11);
+    unsigned __int128 x_wide = (static_cast<unsigned __int128>(m4) << (4 * j)) >> 2;
+    uint64_t x = x_wide > ((1u << 31) - 1) ? ((1u << 31) - 1) : static_cast<uint64_t>(x_wide);
+    int64_t radicand_signed = int64_t(2 * mantissa * mantissa) - int64_t(x);
+    uint64_t radicand = radicand_signed < 0 ? 0 : static_cast<uint64_t>(radicand_signed);
+    uint64_t signal = isqrt(radicand);
+    int64_t noise_floor = std::max<int64_t>(mantissa >> floor_shift, 1);
+    int64_t noise = std::max<int64_t>(int64_t(mantissa) - int64_t(signal), noise_floor);
+    int exponent = 1;
+    while ((noise << exponent) < (1 << 15)) ++exponent;
+    uint64_t reciprocal = recip(static_cast<uint64_t>(noise) << exponent);
+    uint64_t amplitude = isqrt(signal << 15);
+    uint32_t gain = static_cast<uint32_t>((amplitude * reciprocal) >> 14);
+    uint32_t gain_exp = static_cast<uint32_t>(j + exponent);
+    uint32_t esn0 = static_cast<uint32_t>(std::min<uint64_t>((signal * reciprocal) >> (23 - exponent), 65535));
+    bool use = n >= 64 && m2 >= 256 * m2_min;
+    last_use_ = use;
+
+    if (first) {
+      state.hold_gain = 163840;
+      state.hold_exp = 6;
+      state.esn0 = 2560;
+    }
+    if (use) {
+      state.hold_gain = gain;
+      state.hold_exp = gain_exp;
+      state.esn0 = esn0;
+    }
+
+    // llrs
+    uint64_t constant = state.mod == 0 ? 65536 : (state.mod == 1 ? 46341 : 0);
+    uint64_t scale = llr_scale & 0xFFFF;
+    uint64_t factor = ((constant * scale) >> 14) * state.hold_gain;
+    int excess = std::max(bitlen(factor) - 18, 0);
+    int64_t factor_mantissa = static_cast<int64_t>(factor >> excess);
+    int total_shift = 41 - excess - static_cast<int>(state.hold_exp);
+    auto llr_of = [&](int64_t component) -> uint32_t {
+      int64_t product = component * factor_mantissa;
+      int64_t value;
+      if (total_shift <= 0) {
+        value = product * (int64_t(1) << -total_shift);
+      } else {
+        value = (product + (int64_t(1) << (total_shift - 1))) >> total_shift;
+      }
+      return sat6(value);
+    };
+    Output out;
+    out.mod = state.mod;
+    if (state.mod == 0) {
+      out.llr = llr_of(z_i);
+      out.hard = z_i < 0 ? 1 : 0;
+    } else if (state.mod == 1) {
+      out.llr = llr_of(z_i) | (llr_of(z_q) << 6);
+      out.hard = (z_i < 0 ? 1 : 0) | (z_q < 0 ? 2 : 0);
+    } else {
+      out.llr = 0;
+      out.hard = 0;
+    }
+    return out;
+  }
+
+  bool last_use() const { return last_use_; }
+
+ private:
+  std::vector<Carrier> carriers_;
+  bool last_use_ = false;
+};
+
+}  // namespace demap_ref
+
+#endif

@@ -1,0 +1,445 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <random>
+
+#include "Vpzl_demap.h"
+#include "demap_ref.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kCarriers = 8;
+constexpr int kLatency = 52;
+constexpr int kSpacing = 2 * kCarriers;
+constexpr uint32_t kEstReset = 0x00004088;
+constexpr uint32_t kScaleReset = 0x00000200;
+constexpr double kNominal = 8192.0;
+
+struct Expected {
+  uint64_t due;
+  int slot;
+  bool apply;
+  bool tlock;
+  bool clock;
+  demap_ref::Output out;
+  uint32_t esn0;
+  int bits;
+  bool float_valid;
+  double float_esn0;
+  double float_signal;
+  double float_noise;
+};
+
+struct Signal {
+  double amplitude = kNominal;
+  double noise = 0.0;
+  int mod = 1;
+  bool raw = false;
+};
+
+class Bench {
+ public:
+  explicit Bench(uint32_t seed) : rng_(seed), ref_(kCarriers) {
+    top_ = new Vpzl_demap;
+    for (int slot = 0; slot < kCarriers; ++slot) {
+      shadow_cfg_[slot] = 0x22;
+      shadow_apsk_[slot] = 0;
+      last_token_[slot] = -1000;
+    }
+    est_ = kEstReset;
+    scale_ = kScaleReset;
+    top_->clk = 0;
+    top_->rst_n = 1;
+    drive();
+    top_->eval();
+    top_->rst_n = 0;
+    top_->eval();
+    edge();
+    top_->rst_n = 1;
+    for (int cycle = 0; cycle < 3; ++cycle) edge();
+  }
+
+  ~Bench() {
+    top_->final();
+    delete top_;
+  }
+
+  void drive() {
+    top_->cpr_valid = 0;
+    top_->ctx_direct_apply = 0;
+    for (int slot = 0; slot < kCarriers; ++slot) top_->ctx_shadow_cfg[slot] = shadow_cfg_[slot];
+    for (int word = 0; word < (48 * kCarriers) / 32; ++word) top_->ctx_shadow_apsk[word] = 0;
+    for (int slot = 0; slot < kCarriers; ++slot) {
+      for (int bit = 0; bit < 48; ++bit) {
+        if ((shadow_apsk_[slot] >> bit) & 1) {
+          int position = 48 * slot + bit;
+          top_->ctx_shadow_apsk[position / 32] |= 1u << (position % 32);
+        }
+      }
+    }
+    top_->ctx_est = est_;
+    top_->ctx_llr_scale = scale_;
+  }
+
+  void edge() {
+    top_->clk = 1;
+    top_->eval();
+    top_->clk = 0;
+    top_->eval();
+    ++cycle_;
+  }
+
+  int16_t quantize(double value) {
+    long rounded = std::lround(value);
+    if (rounded > 32767) return 32767;
+    if (rounded < -32768) return -32768;
+    return static_cast<int16_t>(rounded);
+  }
+
+  int symbol(int slot, int16_t* z_i, int16_t* z_q) {
+    Signal& signal = signals_[slot];
+    if (signal.raw) {
+      *z_i = static_cast<int16_t>(rng_() & 0xFFFF);
+      *z_q = static_cast<int16_t>(rng_() & 0xFFFF);
+      return 0;
+    }
+    std::normal_distribution<double> gauss(0.0, signal.noise);
+    int bits = static_cast<int>(rng_() % 4);
+    double i_level = (bits & 1) ? -1.0 : 1.0;
+    double q_level = (bits & 2) ? -1.0 : 1.0;
+    if (signal.mod == 0) {
+      bits &= 1;
+      *z_i = quantize(signal.amplitude * i_level + gauss(rng_));
+      *z_q = quantize(gauss(rng_));
+    } else {
+      *z_i = quantize(signal.amplitude * i_level / std::sqrt(2.0) + gauss(rng_));
+      *z_q = quantize(signal.amplitude * q_level / std::sqrt(2.0) + gauss(rng_));
+    }
+    return bits;
+  }
+
+  void randomize_shadow(int slot) {
+    static const int kMods[] = {0, 1, 1, 1, 2, 3};
+    int mod = kMods[rng_() % 6];
+    shadow_cfg_[slot] = 1u | (static_cast<uint32_t>(mod) << 1) | (rng_() & 0xF8);
+    if ((rng_() % 4) == 0) shadow_apsk_[slot] = (static_cast<uint64_t>(rng_()) << 16) ^ rng_();
+    signals_[slot].mod = mod;
+  }
+
+  void step(bool random_config) {
+    drive();
+    int slot = static_cast<int>(cycle_ % kCarriers);
+    if (random_config && (rng_() % 5000) == 0) {
+      uint32_t choice = rng_() % 3;
+      est_ = choice == 0 ? kEstReset : ((rng_() % 16) | ((rng_() % 16) << 4) | ((rng_() % 2048) << 8));
+      scale_ = (rng_() % 2) ? kScaleReset : (rng_() & 0xFFFF);
+      top_->ctx_est = est_;
+      top_->ctx_llr_scale = scale_;
+    }
+
+    int direct = -1;
+    if (random_config && (rng_() % 3000) == 0) {
+      int candidate = static_cast<int>(rng_() % kCarriers);
+      if (static_cast<int64_t>(cycle_) - last_token_[candidate] > kLatency + 1 && candidate != slot) {
+        randomize_shadow(candidate);
+        drive();
+        direct = candidate;
+        top_->ctx_direct_apply = 1u << candidate;
+        needs_first_[candidate] = (rng_() % 2) == 0;
+      }
+    }
+
+    bool send = enabled_[slot] && cycle_ >= quiet_until_ &&
+                static_cast<int64_t>(cycle_) - last_token_[slot] >= kSpacing && (rng_() % 8) != 0;
+    int bits = 0;
+    if (send) {
+      int16_t z_i = 0;
+      int16_t z_q = 0;
+      bits = symbol(slot, &z_i, &z_q);
+      bool apply = random_config && (rng_() % 300) == 0;
+      if (apply) {
+        randomize_shadow(slot);
+        drive();
+      }
+      bool first = needs_first_[slot] || (random_config && (rng_() % 5000) == 0);
+      needs_first_[slot] = false;
+      top_->cpr_valid = 1;
+      top_->cpr_slot = slot;
+      top_->cpr_first = first;
+      top_->cpr_apply = apply;
+      top_->cpr_i = static_cast<uint16_t>(z_i);
+      top_->cpr_q = static_cast<uint16_t>(z_q);
+      top_->cpr_tlock = rng_() & 1;
+      top_->cpr_clock = rng_() & 1;
+      last_token_[slot] = static_cast<int64_t>(cycle_);
+    }
+    top_->eval();
+
+    // token of the previous cycle is in d0 now and reads the shadows
+    if (pending_valid_) {
+      Expected expected;
+      expected.due = cycle_ - 1 + kLatency;
+      expected.slot = pending_slot_;
+      expected.apply = pending_apply_;
+      expected.tlock = pending_tlock_;
+      expected.clock = pending_clock_;
+      expected.bits = pending_bits_;
+      expected.out = ref_.process(pending_slot_, pending_i_, pending_q_, pending_first_, pending_apply_,
+                                  shadow_cfg_[pending_slot_], shadow_apsk_[pending_slot_], pending_est_, pending_scale_);
+      expected.esn0 = ref_.carrier(pending_slot_).esn0;
+      if (!top_->dmp_applied_valid != !pending_apply_ || (pending_apply_ && top_->dmp_applied_slot != pending_slot_)) {
+        fail("apply report");
+      }
+      if (ref_.last_use()) ++estimates_used_;
+      expected.float_valid = float_update(pending_slot_, pending_i_, pending_q_, pending_first_);
+      expected.float_esn0 = float_esn0_[pending_slot_];
+      expected.float_signal = float_signal_[pending_slot_];
+      expected.float_noise = float_noise_[pending_slot_];
+      queue_.push_back(expected);
+    }
+    if (direct >= 0) ref_.direct_apply(direct, shadow_cfg_[direct], shadow_apsk_[direct]);
+    check_output();
+
+    pending_valid_ = send;
+    if (send) {
+      pending_slot_ = slot;
+      pending_first_ = top_->cpr_first;
+      pending_apply_ = top_->cpr_apply;
+      pending_tlock_ = top_->cpr_tlock;
+      pending_clock_ = top_->cpr_clock;
+      pending_i_ = static_cast<int16_t>(top_->cpr_i);
+      pending_q_ = static_cast<int16_t>(top_->cpr_q);
+      pending_est_ = est_;
+      pending_scale_ = scale_;
+      pending_bits_ = bits;
+    }
+    edge();
+  }
+
+  uint32_t esn0_readback(int slot) { return (top_->dmp_esn0[slot / 2] >> (16 * (slot % 2))) & 0xFFFF; }
+
+  void check_output() {
+    if (!queue_.empty() && queue_.front().due == cycle_) {
+      Expected expected = queue_.front();
+      queue_.pop_front();
+      ++checked_;
+      if (!top_->dmp_valid) fail("missing token");
+      if (top_->dmp_slot != expected.slot || top_->dmp_apply != expected.apply || top_->dmp_tlock != expected.tlock ||
+          top_->dmp_clock != expected.clock) {
+        fail("token fields");
+      }
+      if (top_->dmp_llr != expected.out.llr || top_->dmp_hard != expected.out.hard || top_->dmp_mod != expected.out.mod) {
+        std::printf("slot %d llr 0x%06x hard %x mod %d, expected 0x%06x %x %d\n", expected.slot, top_->dmp_llr,
+                    top_->dmp_hard, top_->dmp_mod, expected.out.llr, expected.out.hard, expected.out.mod);
+        fail("demapped symbol");
+      }
+      if (esn0_readback(expected.slot) != expected.esn0) {
+        std::printf("slot %d esn0 %u expected %u\n", expected.slot, esn0_readback(expected.slot), expected.esn0);
+        fail("Es/N0 readback");
+      }
+      if (compare_float_ && expected.float_valid) {
+        double readback_db = 10.0 * std::log10(esn0_readback(expected.slot) / 256.0);
+        double float_db = 10.0 * std::log10(expected.float_esn0);
+        ++float_compared_;
+        // N is resolved to one part in m >= 2^13, M4 carries rounding noise of about
+        // sqrt(2^8 / 24) LSB of 16 p2^2 units, p2 is floored to an integer, and the
+        // readback and the reciprocal each floor by up to one Q8.8 step
+        double ratio = expected.float_esn0;
+        double signal_p2 = expected.float_signal / 16384.0;
+        double noise_p2 = expected.float_noise / 16384.0;
+        double m4_noise = 3.0 * 16.0 * std::sqrt(256.0 / 24.0) / (2.0 * signal_p2 * noise_p2);
+        double tolerance_db =
+            10.0 * std::log10(1.0 + 3.0 * (1.0 + ratio) / 8192.0 + m4_noise + 1.0 / signal_p2 + 2.0 / (256.0 * ratio));
+        if (std::fabs(readback_db - float_db) > tolerance_db) {
+          std::printf("slot %d readback %.3f dB, floating-point estimate %.3f dB\n", expected.slot, readback_db, float_db);
+          ++float_mismatches_;
+        }
+      }
+      if (expected.out.mod <= 1) {
+        ++decided_;
+        if (static_cast<int>(expected.out.hard) != expected.bits) ++hard_errors_;
+      }
+    } else if (top_->dmp_valid) {
+      fail("unexpected token");
+    }
+  }
+
+  void fail(const char* what) {
+    std::printf("FAIL cycle %llu: %s\n", static_cast<unsigned long long>(cycle_), what);
+    std::exit(1);
+  }
+
+  void enable(int slot, const Signal& signal) {
+    signals_[slot] = signal;
+    enabled_[slot] = true;
+    needs_first_[slot] = true;
+    shadow_cfg_[slot] = 1u | (static_cast<uint32_t>(signal.mod) << 1);
+  }
+
+  void direct_apply_all() {
+    drive();
+    top_->ctx_direct_apply = (1u << kCarriers) - 1;
+    top_->eval();
+    for (int slot = 0; slot < kCarriers; ++slot) ref_.direct_apply(slot, shadow_cfg_[slot], shadow_apsk_[slot]);
+    check_output();
+    edge();
+  }
+
+  void drain() {
+    quiet_until_ = cycle_ + 2 * kLatency;
+    for (int cycle = 0; cycle < 2 * kLatency; ++cycle) step(false);
+  }
+
+  uint64_t checked() const { return checked_; }
+  uint64_t estimates_used() const { return estimates_used_; }
+  uint64_t hard_errors() const { return hard_errors_; }
+  uint64_t decided() const { return decided_; }
+
+ private:
+  std::mt19937 rng_;
+  demap_ref::DemapRef ref_;
+  Vpzl_demap* top_ = nullptr;
+  uint64_t cycle_ = 0;
+  uint64_t checked_ = 0;
+  uint64_t estimates_used_ = 0;
+  uint64_t hard_errors_ = 0;
+  uint64_t decided_ = 0;
+  uint64_t quiet_until_ = 0;
+  uint64_t float_compared_ = 0;
+  uint64_t float_mismatches_ = 0;
+  bool compare_float_ = false;
+  uint32_t shadow_cfg_[kCarriers];
+  uint64_t shadow_apsk_[kCarriers];
+  uint32_t est_;
+  uint32_t scale_;
+  int64_t last_token_[kCarriers];
+  bool enabled_[kCarriers] = {};
+  bool needs_first_[kCarriers] = {};
+  Signal signals_[kCarriers];
+  std::deque<Expected> queue_;
+  bool pending_valid_ = false;
+  int pending_slot_ = 0;
+  bool pending_first_ = false;
+  bool pending_apply_ = false;
+  bool pending_tlock_ = false;
+  bool pending_clock_ = false;
+  int16_t pending_i_ = 0;
+  int16_t pending_q_ = 0;
+  uint32_t pending_est_ = 0;
+  uint32_t pending_scale_ = 0;
+  int pending_bits_ = 0;
+  double float_m2_[kCarriers] = {};
+  double float_m4_[kCarriers] = {};
+  uint64_t float_count_[kCarriers] = {};
+  double float_esn0_[kCarriers] = {};
+  double float_signal_[kCarriers] = {};
+  double float_noise_[kCarriers] = {};
+
+  // floating-point M2M4 on the same symbols, as the readback sees it (averages through the previous symbol)
+  bool float_update(int slot, int16_t z_i, int16_t z_q, bool first) {
+    if (first) float_count_[slot] = 0;
+    bool valid = float_count_[slot] >= 64;
+    if (valid) {
+      double m2 = float_m2_[slot];
+      double radicand = std::max(2.0 * m2 * m2 - float_m4_[slot], 0.0);
+      double signal = std::sqrt(radicand);
+      double noise = std::max(m2 - signal, m2 / 256.0);
+      float_esn0_[slot] = signal / noise;
+      float_signal_[slot] = signal;
+      float_noise_[slot] = noise;
+    }
+    double power = double(z_i) * z_i + double(z_q) * z_q;
+    int weight = 0;
+    while (weight < 8 && (1ull << weight) < float_count_[slot] + 1) ++weight;
+    double alpha = std::ldexp(1.0, -weight);
+    float_m2_[slot] += alpha * (power - float_m2_[slot]);
+    float_m4_[slot] += alpha * (power * power - float_m4_[slot]);
+    ++float_count_[slot];
+    return valid;
+  }
+
+ public:
+  double float_esn0(int slot) const { return float_esn0_[slot]; }
+  uint32_t readback(int slot) { return esn0_readback(slot); }
+  void compare_float() { compare_float_ = true; }
+  uint64_t float_compared() const { return float_compared_; }
+  uint64_t float_mismatches() const { return float_mismatches_; }
+};
+
+// the Es/N0 readback must converge to the true value, independent of the reference
+int run_estimator() {
+  Bench bench(11);
+  const double esn0_db[kCarriers] = {3.0, 6.0, 10.0, 15.0, 3.0, 8.0, 12.0, 20.0};
+  const double level[kCarriers] = {1.0, 1.0, 1.0, 1.0, 0.5, 2.0, 0.25, 1.0};
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    Signal signal;
+    signal.mod = (slot == 5) ? 0 : 1;
+    signal.amplitude = kNominal * level[slot];
+    signal.noise = signal.amplitude * std::pow(10.0, -esn0_db[slot] / 20.0) / std::sqrt(2.0);
+    bench.enable(slot, signal);
+  }
+  bench.compare_float();
+  bench.direct_apply_all();
+  int failures = 0;
+  double average_db[kCarriers] = {};
+  int samples = 0;
+  for (int cycle = 0; cycle < 400000; ++cycle) {
+    bench.step(false);
+    if (cycle >= 20000 && cycle % 997 == 0) {
+      ++samples;
+      for (int slot = 0; slot < kCarriers; ++slot) average_db[slot] += 10.0 * std::log10(bench.readback(slot) / 256.0);
+    }
+  }
+  bench.drain();
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    average_db[slot] /= samples;
+    std::printf("estimator slot %d Es/N0 %.1f dB, mean estimate %.2f dB\n", slot, esn0_db[slot], average_db[slot]);
+    if (std::fabs(average_db[slot] - esn0_db[slot]) > 0.5) ++failures;
+  }
+  std::printf("estimator: readback against floating point on %llu tokens, %llu outside the resolution bound\n",
+              static_cast<unsigned long long>(bench.float_compared()),
+              static_cast<unsigned long long>(bench.float_mismatches()));
+  if (bench.float_mismatches() != 0 || bench.float_compared() == 0) ++failures;
+  std::printf("estimator: %llu tokens checked, %llu hard errors in %llu decisions\n",
+              static_cast<unsigned long long>(bench.checked()), static_cast<unsigned long long>(bench.hard_errors()),
+              static_cast<unsigned long long>(bench.decided()));
+  return failures;
+}
+
+int run_random(uint32_t seed) {
+  Bench bench(seed);
+  std::mt19937 rng(seed * 13 + 3);
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    Signal signal;
+    signal.mod = static_cast<int>(rng() % 2);
+    signal.amplitude = kNominal * (0.05 + 3.0 * (rng() % 1000) / 1000.0);
+    signal.noise = signal.amplitude * (rng() % 1000) / 1000.0;
+    signal.raw = (slot == 7);
+    bench.enable(slot, signal);
+  }
+  bench.direct_apply_all();
+  for (int cycle = 0; cycle < 300000; ++cycle) bench.step(true);
+  bench.drain();
+  std::printf("random: %llu tokens checked, %llu used the estimate\n", static_cast<unsigned long long>(bench.checked()),
+              static_cast<unsigned long long>(bench.estimates_used()));
+  return bench.estimates_used() == 0 ? 1 : 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  int failures = run_estimator();
+  failures += run_random(21);
+  failures += run_random(22);
+  if (failures != 0) {
+    std::printf("FAIL: %d checks\n", failures);
+    return 1;
+  }
+  std::printf("PASS unit-demap\n");
+  return 0;
+}
