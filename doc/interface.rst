@@ -28,6 +28,11 @@ synchronized, so the internal reset ends two rising edges of ``clk`` after
 * an APB access stays in its access phase and completes after reset, as an
   access that starts in the first cycle after reset does.
 
+``pready`` is high from the first cycle after the internal reset ends, so an
+access waiting in its access phase completes in that cycle.
+``s_axis_tready`` is registered and rises one cycle later. Samples presented
+before it rises are not accepted.
+
 Reset sets every register to its reset value, empties the output FIFOs,
 clears every counter and sequence number, disables every carrier and leaves
 the slot counter unaligned. It does not clear the matched filter history or
@@ -61,7 +66,7 @@ Ports
      - Input sample valid
    * - ``s_axis_tready``
      - out
-     - High except during the internal reset
+     - High from the second cycle after the internal reset ends
    * - ``s_axis_tdata[23:0]``
      - in
      - I in ``[11:0]``, Q in ``[23:12]``, each two's complement with full

@@ -1,4 +1,315 @@
 pzl_ctx
 -------
 
-To be written.
+``pzl_ctx`` holds the APB register file, the shadow registers, commit and
+pending, the statistics and interrupt, and the output FIFOs with their
+egress. It has no datapath arithmetic. This section gives the cycle timing
+that :doc:`interface` leaves to the implementation. Cycle ``t`` is always the
+cycle in which an APB access completes, and a register written in ``t`` reads
+the new value from ``t + 1``.
+
+The block is split into ``pzl_ctx_apb`` (decode, registers, read mux),
+``pzl_ctx_commit`` (pending, direct apply, drain timers), ``pzl_ctx_stats``
+(counters and interrupt) and ``pzl_ctx_egress`` (sequence numbers, FIFOs,
+output).
+
+APB
+~~~
+
+``pready`` is the synchronized reset itself. It is low while the internal
+reset is asserted and high from the first cycle after it. ``prdata`` and
+``pslverr`` are decoded combinationally in the completing cycle from the
+address and the register state of that cycle, so a read in cycle ``t``
+returns the value held during ``t``. ``paddr[1:0]`` and ``pprot`` are not
+decoded. On ``PSLVERR`` the read data is zero and nothing changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Address
+     - Read
+     - Write
+   * - ``0x000`` to ``0x034``
+     - Register value, reserved bits zero
+     - As in the access column of :doc:`interface`
+   * - ``0x038`` to ``0x0FF``
+     - ``PSLVERR``
+     - ``PSLVERR``
+   * - Carrier block ``c < N``, offsets ``0x00`` to ``0x18`` and ``0x20`` to
+       ``0x34``
+     - Register value
+     - Shadow write, counter clear or ``PSLVERR``
+   * - Carrier block ``c < N``, offsets ``0x1C``, ``0x38``, ``0x3C``
+     - ``PSLVERR``
+     - ``PSLVERR``
+   * - Carrier block ``c >= N`` (up to ``0xFFF``)
+     - ``PSLVERR``
+     - ``PSLVERR``
+   * - ``0x1000 + 0x80 s + 4 k``, ``k <= 20``
+     - Coefficient, sign-extended
+     - Coefficient write or ``PSLVERR``
+   * - Coefficient word ``k >= 21``, and ``0x1400`` and above
+     - ``PSLVERR``
+     - ``PSLVERR``
+
+A write is refused with ``PSLVERR`` when the address is unmapped, when
+``pstrb`` is not ``4'b1111``, when the register is read-only and not a
+counter (``ID``, ``BUILD``, ``STATUS``, ``CSTATUS``, ``ESN0``, ``FREQ``,
+``AGC_GAIN``), when it is a shadow register of a carrier whose ``COMMIT`` bit
+reads 1 in cycle ``t``, and when it is a coefficient of a set in use in cycle
+``t``. Reads never check ``pstrb``. ``CTRL`` reads zero without error.
+
+Written values are masked to their fields. ``LLR_SCALE`` and ``RHO_MIN`` keep
+bits ``[15:0]``. ``RING`` writes complete with zero wait states, because the
+ring-ratio unit is not built yet, and ``ctx_shadow_apsk`` is driven with
+zeros.
+
+A coefficient write drives ``ctx_coef_wr_*`` in cycle ``t`` itself, so the
+matched filter table holds the new word from ``t + 1``. The set is in use
+when some carrier ``c`` selects it in its shadow ``CFG.SET`` or in
+``mf_active_set`` and is enabled in its shadow ``CFG``, enabled in
+``ing_active_enable`` or not idle in the sense of `Idle and empty`_.
+Coefficient reads drive ``ctx_coef_rd_set`` and ``ctx_coef_rd_index`` from
+the address and return ``mf_coef_rd_data`` in the same cycle.
+
+Status readback
+~~~~~~~~~~~~~~~
+
+Status registers are read directly from the unit outputs in cycle ``t``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Register
+     - Source
+   * - ``STATUS``
+     - ``[0]`` ``ing_aligned``, ``[1]`` ``ing_resync_busy`` or ``ctx_resync``
+   * - ``CSTATUS``
+     - ``[0]`` ``ted_lock[c]``, ``[1]`` ``cpr_lock[c]``, ``[2]``
+       ``ing_active_enable[c]``, ``[3]`` ``cpr_acquiring[c]``
+   * - ``ESN0``
+     - ``dmp_esn0[16c +: 16]``
+   * - ``FREQ``
+     - ``cpr_freq[32c +: 32]``
+   * - ``AGC_GAIN``
+     - ``ing_agc_gain[16c +: 16]``, zero-extended
+
+``ctx_resync`` is high in cycle ``t + 1`` after a write with ``CTRL[0]`` set.
+``STATUS.RESYNC`` includes it, so the bit reads 1 from ``t + 1`` even if the
+ingress raises ``ing_resync_busy`` a cycle later.
+
+Pending
+~~~~~~~
+
+A write of 1 to ``COMMIT[c]`` in cycle ``t`` sets pending from ``t + 1`` when
+the bit reads 0 in ``t``. A bit that reads 1 in ``t`` is left alone, even if
+the old commit clears in that same cycle. ``ctx_pending`` is the register
+that ``COMMIT`` reads. Each pending carrier has a report set that is emptied
+when pending is set. Every report below adds its unit to the set of carrier
+``*_applied_slot`` (or of the FIFO write) in the cycle it is seen, and reports
+for a carrier that is not pending are ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Report
+     - Source
+   * - ingress
+     - ``ing_applied_valid``
+   * - matched filter
+     - ``mf_applied_valid``
+   * - interpolator
+     - ``itp_applied_valid``
+   * - detector
+     - ``ted_applied_valid``
+   * - carrier loop
+     - ``cpr_applied_valid``
+   * - demapper
+     - ``dmp_applied_valid``
+   * - FIFO
+     - FIFO write of the ``dmp_apply`` symbol, stored or dropped
+
+Pending clears at the end of cycle ``x``, and ``COMMIT`` reads 0 from
+``x + 1``, in the first cycle ``x`` that meets one of these conditions:
+
+* the shadow ``CFG.ENABLE`` is 1 and the report set is complete with the
+  reports of cycle ``x``,
+* ``ctx_direct_apply[c]`` is high in ``x``.
+
+A disable (shadow ``CFG.ENABLE`` = 0) never clears on its reports. It clears
+through the direct apply that follows once the carrier is idle.
+
+Idle and empty
+~~~~~~~~~~~~~~
+
+Each carrier has an enabled flag and an 8-bit drain timer. Reset leaves every
+carrier disabled with an expired timer, that is idle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Event in cycle ``x``
+     - Effect
+   * - ``ctx_direct_apply[c]``, shadow ``CFG.ENABLE`` = 1
+     - Enabled from ``x + 1``
+   * - ``ctx_direct_apply[c]``, shadow ``CFG.ENABLE`` = 0
+     - Disabled and idle from ``x + 1``
+   * - ``ing_applied_valid`` for pending carrier ``c``, shadow
+       ``CFG.ENABLE`` = 0
+     - Disabled from ``x + 1``, idle from ``x - 2 + DRAIN``
+
+The ingress raises ``ing_applied_valid`` two cycles after it accepts the
+sample that applies the disable (``PZL_CTX_ING_REPORT_LAT``), so the carrier
+is idle exactly ``DRAIN`` cycles after that acceptance.
+
+The pipeline is empty in cycle ``x`` when ``ing_idle`` was high in each of
+the ``DRAIN`` cycles ``x - DRAIN`` to ``x - 1``. This relies on ``ing_idle``
+being low in every cycle in which a sample is accepted, including the cycle of
+the sample that aligns the counter.
+
+Direct apply
+~~~~~~~~~~~~
+
+``ctx_direct_apply`` is a register. Bit ``c`` is high in cycle ``u`` when
+carrier ``c`` was pending in ``u - 1``, did not clear in ``u - 1``, and in
+cycle ``u`` is idle or the pipeline is empty. Since pending rises in ``t + 1``
+the earliest direct apply is ``u = t + 2``, and every pending carrier applies
+in its first qualifying cycle. Carriers that qualify in the same cycle apply
+together.
+
+``ctx_align_hold`` is high in cycles ``u``, ``u + 1`` and ``u + 2`` after
+every cycle ``u`` with any bit of ``ctx_direct_apply`` set, and a further
+direct apply inside that window extends it to its own ``u + 2``.
+
+Every unit must drop an armed marked apply of a carrier at a direct apply of
+that carrier. Otherwise an ingress target armed before a long stop would
+apply at a later sample and report against the next commit.
+
+Commit bounds
+~~~~~~~~~~~~~
+
+The bounds below give the last cycle in which ``COMMIT[c]`` may read 1 for a
+commit written in cycle ``t``. The marked bounds assume ``STEP`` of at most
+2.0, so that every five consecutive samples of a carrier contain an on-time
+interpolant, and no resync. ``L`` is the cycle count from acceptance to the
+FIFO write, which is below ``DRAIN``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Carrier state in ``t + 1``
+     - Last cycle pending
+     - ``N`` = 8
+     - ``N`` = 32
+   * - Idle
+     - ``t + 2``
+     - ``t + 2``
+     - ``t + 2``
+   * - Disabled, draining
+     - ``t + 2 + DRAIN``
+     - ``t + 194``
+     - ``t + 194``
+   * - Enabled, commit keeps it enabled
+     - ``t - 16 + 5N + DRAIN``
+     - ``t + 216``
+     - ``t + 336``
+   * - Enabled, commit disables it
+     - ``t - 16 + (5 + K_A) N + DRAIN``
+     - ``t + 240``
+     - ``t + 368``
+
+For the marked rows, the marked sample ``n`` is accepted at most
+``N - 1 + 4N`` cycles after ``t + 1 - MARK_LEAD``. Its symbol reaches the FIFO
+write ``L`` cycles later, and the ingress and matched filter report at sample
+``n + K_A`` within ``K_A N + MARK_LEAD`` cycles of sample ``n``, which is
+also below ``DRAIN``. A disable then waits ``DRAIN`` cycles after the
+acceptance of sample ``n + K_A``.
+
+A resync stops the flow of samples. Every cycle with ``ing_idle`` high
+extends the marked bounds by one cycle, and every return to alignment by a
+further ``N`` cycles, because the counter may adopt a new slot phase. Once
+``ing_idle`` has been high for ``DRAIN`` cycles the pipeline is empty, and the
+commit clears by direct apply. The checker counts the bounds in this form.
+
+Statistics and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``GAPS[c]`` counts ``ing_gap_valid`` with ``ing_gap_slot`` = ``c``,
+``SLOT_ERRORS`` counts ``ing_slot_error`` and ``DROPS[c]`` counts drops at the
+FIFO write. An event in cycle ``x`` reads from ``x + 1``. A write to a counter
+in ``t`` clears it at the end of ``t``, or sets it to 1 when an event falls in
+``t``. The counters saturate at 65535.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - ``IRQ_STATUS`` bit
+     - Set by an event in cycle ``x``, reads 1 from ``x + 1``
+   * - ``SLOT_ERROR``
+     - ``ing_slot_error``
+   * - ``DROP``
+     - A drop at the FIFO write
+   * - ``GAP``
+     - ``ing_gap_valid``
+   * - ``TLOCK_LOSS``
+     - ``ted_lock[c]`` is 0 in ``x`` and was 1 in ``x - 1``, with
+       ``ing_active_enable[c]`` high in ``x``
+   * - ``CLOCK_LOSS``
+     - The same for ``cpr_lock[c]``
+
+A write of 1 to a bit in ``t`` clears it at the end of ``t`` unless an event
+of that bit falls in ``t``. ``irq`` is a register loaded from the next values
+of ``IRQ_STATUS`` and ``IRQ_ENABLE``, so in every cycle it equals the OR of
+``IRQ_STATUS & IRQ_ENABLE`` as read in that cycle.
+
+Sequence numbers and FIFOs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A demapped symbol with ``dmp_valid`` in cycle ``d`` is registered and written
+in cycle ``w = d + 1``. In ``w`` it takes carrier ``c``'s sequence counter,
+which then increments, whether the symbol is stored or dropped. The symbol is
+dropped when carrier ``c``'s FIFO holds 16 entries at the start of ``w``,
+even if a read frees an entry in that same cycle. This keeps the write and the
+read of one address apart.
+
+A stored symbol is written as the beat bits ``[48:0]``: ``dmp_llr``,
+``dmp_hard``, ``dmp_mod``, ``dmp_tlock`` and ``dmp_clock`` in ``[31:0]``, the
+sequence number in ``[47:32]`` and the carrier's drop flag in ``[48]``. The
+drop flag is set by every drop and cleared by the next stored symbol, which
+carries it. Reset clears the sequence counters, drop flags and FIFO pointers
+and nothing else, so a disable and enable keep them.
+
+The 16 entries of carrier ``c`` are words ``16 c`` to ``16 c + 15`` of one
+``pzl_ram_1r1w`` of ``16 N`` words by 49 bits, addressed by the carrier's
+write and read pointers.
+
+Egress
+~~~~~~
+
+Every cycle, a ``pzl_rr_arbiter`` picks one carrier with a non-zero count and
+one RAM read is issued for it if the output stage has room. The count and
+read pointer change at the issue, so a read in flight is never counted as
+data. The RAM data arrives in the next cycle and enters a three-entry output
+queue whose head is the ``m_axis`` register, with ``CARRIER`` added at
+``[60:56]`` and the reserved bits zero. A read is issued only while the
+queue entries plus the read in flight are at most two. This sustains one beat
+per cycle while ``m_axis_tready`` is high, without a combinational path from
+``m_axis_tready`` to the RAM.
+
+A symbol with ``dmp_valid`` in ``d`` can be on ``m_axis`` from ``d + 4`` at
+the earliest. ``m_axis_tdata`` changes only when the head is popped or loaded
+into an empty queue.
+
+Not built yet
+~~~~~~~~~~~~~
+
+The 24-cycle ``RING`` write stall and the 16-APSK constants on
+``ctx_shadow_apsk`` belong to the ring-ratio unit, which is not built. Until
+it is, ``RING`` writes complete in their first access cycle and
+``ctx_shadow_apsk`` is zero.

@@ -1,4 +1,358 @@
 pzl_ted
 -------
 
-To be written.
+The timing error detector receives the interpolants of every carrier, which
+alternate between mid and on-time. A mid interpolant is stored for its
+carrier and produces no output. An on-time interpolant ``x_k`` runs the
+modified Gardner detector
+
+``u_k = Re[(n(x_(k-1)) - n(x_k)) * conj(x_(k-1/2))]``
+
+where ``n(x)`` is the normalizer selected by ``CFG.MU``, updates the
+carrier's PI loop filter and timing lock detector, returns one correction to
+the interpolator and passes ``x_k`` on as a symbol token. For mu = 1, ``n(x)``
+is ``x`` and the detector is the original Gardner detector.
+
+Every value below is an integer. Interpolants are Q1.15, corrections are
+signed Q2.30 in input samples, so 1.0 is ``2^30``. ``floor`` rounds towards
+minus infinity, ``sat_w`` clips to a ``w``-bit signed range and ``clip(x, a,
+b)`` to ``[a, b]``.
+
+Per-carrier state
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 16 60
+
+   * - State
+     - Width
+     - Value on first
+     - Description
+   * - ``MID``
+     - 2 x 16
+     - 0
+     - Last mid interpolant
+   * - ``PREV``
+     - 2 x 16
+     - none
+     - ``n(x)`` of the last on-time interpolant
+   * - ``INTEG``
+     - 30
+     - 0
+     - Loop integrator, signed, in units of ``2^-35`` samples
+   * - ``SP``
+     - 31
+     - 0
+     - Lock detector power accumulator, unsigned
+   * - ``SD``
+     - 32
+     - 0
+     - Lock detector difference accumulator, signed
+   * - ``AGE``
+     - 16
+     - 0
+     - On-time interpolants since first, saturating at 65535
+   * - ``LOCK``
+     - 1
+     - 0
+     - Timing lock, exported on ``ted_lock[c]``
+   * - ``TLOOP``, ``TPULL``
+     - 26, 24
+     - kept
+     - Active copy of the ``TLOOP`` fields and of ``TPULL``
+
+The first on-time interpolant after ``itp_first`` is the carrier's *first
+symbol*. It is processed with every state at its value on first. The
+interpolator sets ``itp_first`` on an on-time interpolant, and that
+interpolant's ``MID`` is then 0. If ``itp_first`` arrives on a mid
+interpolant instead, that mid interpolant is stored and the next on-time
+interpolant is the first symbol and carries ``ted_first``.
+
+Reset sets ``LOCK`` to 0 and the active copy to the register reset values.
+The other states have no reset, because the first symbol never reads them.
+``ctx_direct_apply[c]`` also clears ``LOCK`` of carrier ``c``, so a carrier
+that is enabled again does not show the lock of its previous run.
+
+Configuration
+~~~~~~~~~~~~~
+
+Every on-time interpolant reads ``TLOOP`` and ``TPULL`` from the active copy
+at entry, in the cycle after its ``itp_valid``, and uses those values
+through the whole pipeline. An on-time interpolant with ``itp_apply`` loads
+the active copy from ``ctx_shadow_tloop`` and ``ctx_shadow_tpull`` in that
+cycle, which is the cycle of ``ted_applied_valid``, and is itself processed
+with the new values. ``ctx_direct_apply`` loads the flagged carriers at the
+clock edge that ends the cycle. Reserved bits of ``TLOOP`` are ignored.
+
+The global register ``TLOCK`` is sampled for each on-time interpolant in the
+same entry cycle and travels with it. ``CFG.MU`` and ``RHO_MIN`` will be
+read and carried the same way once the normalizers are in place, and a
+``CFG.MU`` value of 3 will then be treated as 0 (mu = 1).
+
+Normalizer
+~~~~~~~~~~
+
+The normalizer sits between entry and the detector and is 20 stages deep
+for every mode, so the correction latency does not depend on mu. In this
+release the slot is a plain delay and every mode uses ``n(x) = x``. The
+mu = 0 and mu = -1 normalizers will go into the same slot with outputs
+scaled to ``A_NOM`` at the nominal level:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - ``CFG.MU``
+     - ``n(x)``
+   * - 0 (mu = 1)
+     - ``x``
+   * - 1 (mu = 0)
+     - ``A_NOM * x / |x|``, from ``pzl_cordic``
+   * - 2 (mu = -1)
+     - ``A_NOM^2 * x / max(|x|^2, RHO_MIN * 2^12)``, from ``pzl_recip``
+
+``RHO_MIN`` holds the clamp of ``|x|^2`` in units of ``2^12``. The reset value
+``0x400`` clamps at half the nominal amplitude.
+
+Detector
+~~~~~~~~
+
+``PREV`` is read and written in the stage at the normalizer output, and
+``MID`` is the value latched when the on-time interpolant entered, so two
+on-time interpolants of a carrier only need to be ``2N`` cycles apart. Per
+rail, with ``m`` the mid interpolant:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 62 10 14
+
+   * - Value
+     - Definition
+     - Width
+     - Note
+   * - ``d``
+     - ``PREV - n(x_k)``, or 0 on the first symbol
+     - 17
+     - per rail
+   * - ``p``
+     - ``d * m``
+     - 32
+     - per rail
+   * - ``u``
+     - ``sat_18(floor((p_i + p_q + 2^12) / 2^13))``
+     - 18
+     - ``2^13`` is ``A_NOM^2``
+
+``PREV`` is then replaced by ``n(x_k)``. The first symbol therefore has
+``u = 0``. A positive ``u`` means the interpolants are early.
+
+Loop filter
+~~~~~~~~~~~
+
+``TLOOP`` holds the proportional gain ``Kp = KP_MANT * 2^-(KP_SHIFT + 8)`` and
+the integral gain ``Ki = KI_MANT * 2^-(KI_SHIFT + 8)``, both in input samples
+per unit of ``u / A_NOM^2``. ``TPULL`` is the integrator range in Q2.30.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 64 8 14
+
+   * - Value
+     - Definition
+     - Width
+     - Scale
+   * - ``ap``
+     - ``u * KP_MANT``
+     - 26
+     - 
+   * - ``ai``
+     - ``u * KI_MANT``
+     - 26
+     - 
+   * - ``prop``
+     - ``sat_32(floor(ap * 2^(9 - KP_SHIFT)))``
+     - 32
+     - ``2^-30``
+   * - ``inc``
+     - ``sat_31(floor(ai * 2^(14 - KI_SHIFT) + 1/2))``
+     - 31
+     - ``2^-35``
+   * - ``corr``
+     - ``sat_32(prop + floor(INTEG / 2^5))``
+     - 32
+     - ``2^-30``
+   * - ``INTEG'``
+     - ``clip(INTEG + inc, -TPULL * 2^5, TPULL * 2^5)``
+     - 30
+     - ``2^-35``
+
+For ``KI_SHIFT`` up to 14 the product in ``inc`` is exact and the half is
+dropped by the floor. ``corr`` uses the integrator before the update. It is
+sent as ``ted_corr_value``, and the interpolator adds it to ``STEP`` for every
+interpolant until the next correction, so a positive correction lengthens the
+interpolant period and makes the following interpolants later.
+
+``TPULL`` limits only the integrator. The proportional path is not limited
+below the 32-bit format, because a limit there would clip normal tracking at
+``BLT`` = 1e-3 and Es/N0 = 5 dB, and the interpolator clamps ``STEP + corr``
+to ``[1, 4)``. A new ``TPULL`` that is smaller than ``|INTEG|`` takes effect
+at the update of the symbol that applies it, so ``corr`` of that symbol can
+still contain the old integrator value.
+
+Gain setting
+~~~~~~~~~~~~
+
+The loop is a second-order loop in which the correction acts on two
+interpolant periods per symbol. With ``Kd`` the slope of ``E[u] / A_NOM^2``
+per input sample of timing error, the gains for loop bandwidth ``BLT``
+(normalized to the symbol rate) and damping ``zeta`` are
+
+``theta = BLT / (zeta + 1 / (4 zeta))``
+
+``Kp = 4 zeta theta / (2 Kd (1 + 2 zeta theta + theta^2))``
+
+``Ki = 4 theta^2 / (2 Kd (1 + 2 zeta theta + theta^2))``
+
+and ``Kd = S / sps``, where ``sps`` is the number of input samples per symbol
+(2 ``STEP``) and ``S`` is the slope per symbol. For mu = 1 and a unit-energy
+constellation at ``A_NOM`` after the matched filter of the same set, ``S``
+depends only on the roll-off:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Roll-off
+     - 0.05
+     - 0.10
+     - 0.20
+     - 0.35
+   * - ``S``
+     - 0.138
+     - 0.305
+     - 0.630
+     - 1.081
+
+``S`` scales with the square of the actual amplitude. Over ``BLT`` from 1e-4
+to 1e-2 at 2.2 to 4 samples per symbol and ``zeta`` = 0.707, ``Kp`` lies
+between 2.7e-4 and 0.38 (``KP_SHIFT`` 1 to 11) and ``Ki`` between 3.6e-8 and
+5.1e-3 (``KI_SHIFT`` 7 to 24), with the mantissa chosen in ``[128, 255]``.
+Quantization of the integrator adds no measurable jitter in this range,
+because even the smallest ``inc`` per unit of ``u`` is more than a thousand
+``INTEG`` steps.
+
+The reset value of ``TLOOP`` is ``0x0FC3058F`` (``KP_MANT`` 143, ``KP_SHIFT`` 5,
+``KI_MANT`` 195, ``KI_SHIFT`` 15), which gives ``BLT`` = 1e-3 and ``zeta`` =
+0.707 for the reset configuration (roll-off 0.10 at 4 samples per symbol).
+
+Timing lock
+~~~~~~~~~~~
+
+The lock detector compares the power of the on-time interpolants with that
+of the mid interpolants. For a raised cosine pulse the normalized difference
+has a mean of ``(alpha / 2) * Es / (Es + N)`` at the correct timing and the
+opposite sign at half a symbol off, so the thresholds must be set for the
+smallest roll-off in use. It uses the interpolants themselves, not
+``n(x)``. ``ON``, ``OFF`` and ``AVG`` are the ``TLOCK`` fields.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 70 16
+
+   * - Value
+     - Definition
+     - Width
+   * - ``vp``
+     - ``floor((x_i^2 + x_q^2) / 2^16)``
+     - 16, unsigned
+   * - ``vd``
+     - ``vp - floor((m_i^2 + m_q^2) / 2^16)``
+     - 17
+   * - ``SP'``
+     - ``SP - floor(SP / 2^AVG) + vp``
+     - 31, unsigned
+   * - ``SD'``
+     - ``SD - floor(SD / 2^AVG) + vd``
+     - 32
+   * - ``AGE'``
+     - ``min(AGE + 1, 65535)``
+     - 16, unsigned
+   * - ``rise``
+     - ``AGE' >= 2^AVG`` and ``1024 SD' >= ON * SP'``
+     - 1
+   * - ``fall``
+     - ``1024 SD' < OFF * SP'``
+     - 1
+   * - ``LOCK'``
+     - ``rise`` if ``LOCK`` is 0, else ``not fall``
+     - 1
+
+The thresholds are in units of ``2^-10`` of the normalized difference, and
+``ON`` should exceed ``OFF`` for hysteresis. Lock cannot be declared before
+``2^AVG`` symbols have been averaged. The per-symbol standard deviation of
+the normalized difference is about 0.9, and the accumulators average over
+about ``2^(AVG+1)`` symbols. The reset value of ``TLOCK`` is ``0x000E0C18``
+(``ON`` = 24, ``OFF`` = 12, ``AVG`` = 14), which separates lock at Es/N0 = 5
+dB with roll-off 0.10 (mean 0.037) from a drifting timing (mean 0) by more
+than four standard deviations.
+
+Outputs and timing
+~~~~~~~~~~~~~~~~~~
+
+For an on-time interpolant with ``itp_valid`` in cycle ``e``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 12 52
+
+   * - Output
+     - Cycle
+     - Value
+   * - ``ted_applied_valid``, ``ted_applied_slot``
+     - ``e + 1``
+     - ``itp_apply``, the carrier
+   * - ``ted_valid``, ``ted_slot``, ``ted_first``, ``ted_apply``
+     - ``e + 12``
+     - The symbol token. ``ted_first`` marks the first symbol
+   * - ``ted_i``, ``ted_q``
+     - ``e + 12``
+     - ``x_k`` unchanged
+   * - ``ted_tlock``
+     - ``e + 12``
+     - ``LOCK'``
+   * - ``ted_lock[c]``
+     - from ``e + 12``
+     - ``LOCK'``
+   * - ``ted_corr_valid``, ``ted_corr_slot``, ``ted_corr_value``
+     - ``e + 30``
+     - ``corr``
+   * - ``ted_corr_target``
+     - ``e + 30``
+     - ``itp_scnt + L_T`` modulo 256, ``L_T = ceil(48 / N)``
+
+Every on-time interpolant produces exactly one correction and one symbol
+token, the first symbol included (its correction is 0). A mid interpolant
+produces neither. The stored states of a carrier are read and written back
+within 15 cycles, so on-time interpolants of one carrier must be at least
+``2N`` cycles apart, which the interpolator guarantees because ``W`` is at
+least 1.0.
+
+Registers
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 68
+
+   * - Register
+     - Reset
+     - Fields
+   * - ``TLOOP``
+     - ``0x0FC3058F``
+     - ``KP_MANT``, ``KP_SHIFT``, ``KI_MANT``, ``KI_SHIFT`` as above
+   * - ``TLOCK``
+     - ``0x000E0C18``
+     - ``ON``, ``OFF`` in ``2^-10``, ``AVG`` averaging shift 0 to 15
+   * - ``RHO_MIN``
+     - ``0x00000400``
+     - ``[15:0]`` clamp of ``|x|^2`` for mu = -1, in units of ``2^12``
