@@ -1,0 +1,46 @@
+// timing error detector localparams, included inside module bodies
+
+// pipeline depth
+localparam PZL_TED_NORM_STAGES = 20;
+localparam PZL_TED_SYM_LAT     = 12;
+localparam PZL_TED_CORR_LAT    = 30;
+
+// correction target, L_T = ceil(PZL_TED_CORR_SPAN / N)
+localparam PZL_TED_CORR_SPAN   = 48;
+
+// detector
+localparam PZL_TED_DIFF_W      = PZL_DATA_W + 1;
+localparam PZL_TED_PROD_W      = 32;
+localparam PZL_TED_U_W         = 18;
+localparam PZL_TED_U_SHIFT     = 13;
+localparam PZL_TED_U_HIGH_W    = PZL_TED_PROD_W - PZL_TED_U_SHIFT;
+localparam PZL_TED_U_CARRY_W   = 2;
+localparam PZL_TED_U_LOW_W     = PZL_TED_U_SHIFT + PZL_TED_U_CARRY_W;
+localparam PZL_TED_U_SUM_W     = PZL_TED_U_HIGH_W + 1;
+
+// loop filter
+localparam PZL_TED_GAINS_W     = 2 * (PZL_GAIN_MANT_W + PZL_GAIN_SHIFT_W);
+localparam PZL_TED_GAIN_PROD_W = PZL_TED_U_W + PZL_GAIN_MANT_W;
+localparam PZL_TED_KP_LEFT     = 9;
+localparam PZL_TED_KI_LEFT     = 15;
+localparam PZL_TED_CORR_W      = 32;
+localparam PZL_TED_INC_W       = 31;
+localparam PZL_TED_INTEG_W     = 30;
+localparam PZL_TED_INTEG_FRAC  = 5;
+localparam PZL_TED_LIMIT_W     = PZL_TPULL_W + PZL_TED_INTEG_FRAC;
+localparam PZL_TED_SUM_W       = 32;
+
+// lock detector
+localparam PZL_TED_POWER_W     = 32;
+localparam PZL_TED_POWER_SHIFT = 16;
+localparam PZL_TED_VP_W        = PZL_TED_POWER_W - PZL_TED_POWER_SHIFT;
+localparam PZL_TED_VD_W        = PZL_TED_VP_W + 1;
+localparam PZL_TED_SP_W        = 31;
+localparam PZL_TED_SD_W        = 32;
+localparam PZL_TED_AGE_W       = 16;
+localparam PZL_TED_THR_W       = 8;
+localparam PZL_TED_AVG_W       = 4;
+localparam PZL_TED_THR_FRAC    = 10;
+localparam PZL_TED_THR_PROD_W  = PZL_TED_SP_W + PZL_TED_THR_W;
+localparam PZL_TED_THR_CEIL_W  = PZL_TED_THR_PROD_W - PZL_TED_THR_FRAC + 1;
+localparam PZL_TED_LOCK_WORD_W = PZL_TED_SP_W + PZL_TED_SD_W + PZL_TED_AGE_W;

@@ -1,0 +1,368 @@
+module pzl_ted_lock (
+    clk,
+    rst_n,
+    ctx_direct_apply,
+    valid_s1,
+    slot_s1,
+    start_s1,
+    apply_s1,
+    i_s1,
+    q_s1,
+    mid_i_s1,
+    mid_q_s1,
+    lock_on_s1,
+    lock_off_s1,
+    lock_avg_s1,
+    ted_valid,
+    ted_slot,
+    ted_first,
+    ted_apply,
+    ted_i,
+    ted_q,
+    ted_tlock,
+    ted_lock
+);
+
+  parameter NUM_CARRIERS = 32;
+
+  `include "pzl_defs.vh"
+  `include "pzl_ted_defs.vh"
+
+  localparam SLOT_W = $clog2(NUM_CARRIERS);
+  localparam SQUARE_W = 2 * PZL_DATA_W;
+  localparam TOKEN_W = 2 + SLOT_W + 2 * PZL_DATA_W;
+  localparam TOKEN_STAGES = 9;
+  localparam COMPARE_W = PZL_TED_SD_W + 1;
+  localparam [PZL_TED_AGE_W-1:0] AGE_MAX = {PZL_TED_AGE_W{1'b1}};
+  localparam [NUM_CARRIERS-1:0] ONE_HOT_BASE = {{(NUM_CARRIERS - 1) {1'b0}}, 1'b1};
+
+  input wire clk;
+  input wire rst_n;
+  input wire [NUM_CARRIERS-1:0] ctx_direct_apply;
+
+  input wire valid_s1;
+  input wire [SLOT_W-1:0] slot_s1;
+  input wire start_s1;
+  input wire apply_s1;
+  input wire signed [PZL_DATA_W-1:0] i_s1;
+  input wire signed [PZL_DATA_W-1:0] q_s1;
+  input wire signed [PZL_DATA_W-1:0] mid_i_s1;
+  input wire signed [PZL_DATA_W-1:0] mid_q_s1;
+  input wire [PZL_TED_THR_W-1:0] lock_on_s1;
+  input wire [PZL_TED_THR_W-1:0] lock_off_s1;
+  input wire [PZL_TED_AVG_W-1:0] lock_avg_s1;
+
+  output wire ted_valid;
+  output wire [SLOT_W-1:0] ted_slot;
+  output wire ted_first;
+  output wire ted_apply;
+  output wire signed [PZL_DATA_W-1:0] ted_i;
+  output wire signed [PZL_DATA_W-1:0] ted_q;
+  output wire ted_tlock;
+  output reg [NUM_CARRIERS-1:0] ted_lock;
+
+  genvar stage;
+
+  // symbol token delay
+  reg [TOKEN_STAGES-1:0] token_valid;
+  reg [TOKEN_W-1:0] token_data[0:TOKEN_STAGES-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_valid <= {TOKEN_STAGES{1'b0}};
+    end else begin
+      token_valid <= {token_valid[TOKEN_STAGES-2:0], valid_s1};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid_s1) begin
+      token_data[0] <= {start_s1, apply_s1, slot_s1, i_s1, q_s1};
+    end
+  end
+
+  generate
+    for (stage = 1; stage < TOKEN_STAGES; stage = stage + 1) begin : g_token
+      always @(posedge clk) begin
+        if (token_valid[stage-1]) begin
+          token_data[stage] <= token_data[stage-1];
+        end
+      end
+    end
+  endgenerate
+
+  // token fields by stage, index k holds stage k + 2
+  wire [SLOT_W-1:0] slot_s3 = token_data[1][2*PZL_DATA_W+:SLOT_W];
+  wire start_s4 = token_data[2][TOKEN_W-1];
+  wire [SLOT_W-1:0] slot_s7 = token_data[5][2*PZL_DATA_W+:SLOT_W];
+  wire valid_s3 = token_valid[1];
+  wire valid_s7 = token_valid[5];
+  wire valid_s10 = token_valid[8];
+  wire [TOKEN_W-1:0] token_s10 = token_data[8];
+  wire start_s10 = token_s10[TOKEN_W-1];
+  wire apply_s10 = token_s10[TOKEN_W-2];
+  wire [SLOT_W-1:0] slot_s10 = token_s10[2*PZL_DATA_W+:SLOT_W];
+
+  // squares
+  reg [SQUARE_W-1:0] square_i_s2;
+  reg [SQUARE_W-1:0] square_q_s2;
+  reg [SQUARE_W-1:0] square_mid_i_s2;
+  reg [SQUARE_W-1:0] square_mid_q_s2;
+  reg [PZL_TED_THR_W-1:0] lock_on_s2;
+  reg [PZL_TED_THR_W-1:0] lock_off_s2;
+  reg [PZL_TED_AVG_W-1:0] lock_avg_s2;
+
+  always @(posedge clk) begin
+    if (valid_s1) begin
+      square_i_s2     <= i_s1 * i_s1;
+      square_q_s2     <= q_s1 * q_s1;
+      square_mid_i_s2 <= mid_i_s1 * mid_i_s1;
+      square_mid_q_s2 <= mid_q_s1 * mid_q_s1;
+      lock_on_s2      <= lock_on_s1;
+      lock_off_s2     <= lock_off_s1;
+      lock_avg_s2     <= lock_avg_s1;
+    end
+  end
+
+  // powers
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PZL_TED_POWER_W-1:0] power_s2 = square_i_s2 + square_q_s2;
+  wire [PZL_TED_POWER_W-1:0] power_mid_s2 = square_mid_i_s2 + square_mid_q_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [PZL_TED_VP_W-1:0] power_s3;
+  reg [PZL_TED_VP_W-1:0] power_mid_s3;
+  reg [PZL_TED_THR_W-1:0] lock_on_s3;
+  reg [PZL_TED_THR_W-1:0] lock_off_s3;
+  reg [PZL_TED_AVG_W-1:0] lock_avg_s3;
+
+  always @(posedge clk) begin
+    if (token_valid[0]) begin
+      power_s3     <= power_s2[PZL_TED_POWER_W-1:PZL_TED_POWER_SHIFT];
+      power_mid_s3 <= power_mid_s2[PZL_TED_POWER_W-1:PZL_TED_POWER_SHIFT];
+      lock_on_s3   <= lock_on_s2;
+      lock_off_s3  <= lock_off_s2;
+      lock_avg_s3  <= lock_avg_s2;
+    end
+  end
+
+  // detector inputs
+  reg [PZL_TED_VP_W-1:0] vp_s4;
+  reg signed [PZL_TED_VD_W-1:0] vd_s4;
+  reg [PZL_TED_THR_W-1:0] lock_on_s4;
+  reg [PZL_TED_THR_W-1:0] lock_off_s4;
+  reg [PZL_TED_AVG_W-1:0] lock_avg_s4;
+
+  always @(posedge clk) begin
+    if (valid_s3) begin
+      vp_s4       <= power_s3;
+      vd_s4       <= {1'b0, power_s3} - {1'b0, power_mid_s3};
+      lock_on_s4  <= lock_on_s3;
+      lock_off_s4 <= lock_off_s3;
+      lock_avg_s4 <= lock_avg_s3;
+    end
+  end
+
+  // accumulators, read at s3 and written at s7
+  wire [PZL_TED_LOCK_WORD_W-1:0] word_read_s4;
+  wire [PZL_TED_LOCK_WORD_W-1:0] word_write_s7;
+
+  pzl_ram_1r1w #(
+      .WIDTH(PZL_TED_LOCK_WORD_W),
+      .DEPTH(NUM_CARRIERS)
+  ) u_lock_ram (
+      .clk    (clk),
+      .rd_en  (valid_s3),
+      .rd_addr(slot_s3),
+      .rd_data(word_read_s4),
+      .wr_en  (valid_s7),
+      .wr_addr(slot_s7),
+      .wr_data(word_write_s7)
+  );
+
+  wire [PZL_TED_LOCK_WORD_W-1:0] word_s4 = start_s4 ? {PZL_TED_LOCK_WORD_W{1'b0}} : word_read_s4;
+  wire [PZL_TED_SP_W-1:0] sp_s4;
+  wire signed [PZL_TED_SD_W-1:0] sd_s4;
+  wire [PZL_TED_AGE_W-1:0] age_s4;
+
+  assign {sp_s4, sd_s4, age_s4} = word_s4;
+
+  // leak terms
+  reg [PZL_TED_SP_W-1:0] sp_s5;
+  reg signed [PZL_TED_SD_W-1:0] sd_s5;
+  reg [PZL_TED_SP_W-1:0] sp_leak_s5;
+  reg signed [PZL_TED_SD_W-1:0] sd_leak_s5;
+  reg [PZL_TED_AGE_W-1:0] age_s5;
+  reg [PZL_TED_VP_W-1:0] vp_s5;
+  reg signed [PZL_TED_VD_W-1:0] vd_s5;
+  reg [PZL_TED_THR_W-1:0] lock_on_s5;
+  reg [PZL_TED_THR_W-1:0] lock_off_s5;
+  reg [PZL_TED_AVG_W-1:0] lock_avg_s5;
+
+  always @(posedge clk) begin
+    if (token_valid[2]) begin
+      sp_s5       <= sp_s4;
+      sd_s5       <= sd_s4;
+      sp_leak_s5  <= sp_s4 >> lock_avg_s4;
+      sd_leak_s5  <= sd_s4 >>> lock_avg_s4;
+      age_s5      <= (age_s4 == AGE_MAX) ? AGE_MAX : age_s4 + 1'b1;
+      vp_s5       <= vp_s4;
+      vd_s5       <= vd_s4;
+      lock_on_s5  <= lock_on_s4;
+      lock_off_s5 <= lock_off_s4;
+      lock_avg_s5 <= lock_avg_s4;
+    end
+  end
+
+  // leak
+  reg [PZL_TED_SP_W-1:0] sp_kept_s6;
+  reg signed [PZL_TED_SD_W-1:0] sd_kept_s6;
+  reg [PZL_TED_AGE_W-1:0] age_s6;
+  reg [PZL_TED_VP_W-1:0] vp_s6;
+  reg signed [PZL_TED_VD_W-1:0] vd_s6;
+  reg [PZL_TED_THR_W-1:0] lock_on_s6;
+  reg [PZL_TED_THR_W-1:0] lock_off_s6;
+  reg [PZL_TED_AVG_W-1:0] lock_avg_s6;
+
+  always @(posedge clk) begin
+    if (token_valid[3]) begin
+      sp_kept_s6  <= sp_s5 - sp_leak_s5;
+      sd_kept_s6  <= sd_s5 - sd_leak_s5;
+      age_s6      <= age_s5;
+      vp_s6       <= vp_s5;
+      vd_s6       <= vd_s5;
+      lock_on_s6  <= lock_on_s5;
+      lock_off_s6 <= lock_off_s5;
+      lock_avg_s6 <= lock_avg_s5;
+    end
+  end
+
+  // new sample
+  reg [PZL_TED_SP_W-1:0] sp_s7;
+  reg signed [PZL_TED_SD_W-1:0] sd_s7;
+  reg [PZL_TED_AGE_W-1:0] age_s7;
+  reg [PZL_TED_THR_W-1:0] lock_on_s7;
+  reg [PZL_TED_THR_W-1:0] lock_off_s7;
+  reg [PZL_TED_AVG_W-1:0] lock_avg_s7;
+
+  always @(posedge clk) begin
+    if (token_valid[4]) begin
+      sp_s7       <= sp_kept_s6 + {{(PZL_TED_SP_W - PZL_TED_VP_W) {1'b0}}, vp_s6};
+      sd_s7       <= sd_kept_s6 + {{(PZL_TED_SD_W - PZL_TED_VD_W) {vd_s6[PZL_TED_VD_W-1]}}, vd_s6};
+      age_s7      <= age_s6;
+      lock_on_s7  <= lock_on_s6;
+      lock_off_s7 <= lock_off_s6;
+      lock_avg_s7 <= lock_avg_s6;
+    end
+  end
+
+  assign word_write_s7 = {sp_s7, sd_s7, age_s7};
+
+  // thresholds scaled by the power
+  localparam [PZL_TED_AGE_W-1:0] AGE_ONE = 1;
+
+  wire [PZL_TED_AGE_W-1:0] warm_age_s7 = AGE_ONE << lock_avg_s7;
+
+  reg [PZL_TED_THR_PROD_W-1:0] on_prod_s8;
+  reg [PZL_TED_THR_PROD_W-1:0] off_prod_s8;
+  reg signed [PZL_TED_SD_W-1:0] sd_s8;
+  reg warm_s8;
+
+  always @(posedge clk) begin
+    if (valid_s7) begin
+      on_prod_s8  <= sp_s7 * lock_on_s7;
+      off_prod_s8 <= sp_s7 * lock_off_s7;
+      sd_s8       <= sd_s7;
+      warm_s8     <= age_s7 >= warm_age_s7;
+    end
+  end
+
+  // ceiling of the scaled thresholds
+  wire [PZL_TED_THR_CEIL_W-1:0] on_top_s8 = {1'b0, on_prod_s8[PZL_TED_THR_PROD_W-1:PZL_TED_THR_FRAC]};
+  wire [PZL_TED_THR_CEIL_W-1:0] off_top_s8 = {1'b0, off_prod_s8[PZL_TED_THR_PROD_W-1:PZL_TED_THR_FRAC]};
+  wire [PZL_TED_THR_CEIL_W-1:0] on_up_s8 = {{(PZL_TED_THR_CEIL_W - 1) {1'b0}}, |on_prod_s8[PZL_TED_THR_FRAC-1:0]};
+  wire [PZL_TED_THR_CEIL_W-1:0] off_up_s8 = {{(PZL_TED_THR_CEIL_W - 1) {1'b0}}, |off_prod_s8[PZL_TED_THR_FRAC-1:0]};
+
+  reg [PZL_TED_THR_CEIL_W-1:0] on_ceil_s9;
+  reg [PZL_TED_THR_CEIL_W-1:0] off_ceil_s9;
+  reg signed [PZL_TED_SD_W-1:0] sd_s9;
+  reg warm_s9;
+
+  always @(posedge clk) begin
+    if (token_valid[6]) begin
+      on_ceil_s9  <= on_top_s8 + on_up_s8;
+      off_ceil_s9 <= off_top_s8 + off_up_s8;
+      sd_s9       <= sd_s8;
+      warm_s9     <= warm_s8;
+    end
+  end
+
+  // comparisons
+  wire signed [COMPARE_W-1:0] sd_wide_s9 = {sd_s9[PZL_TED_SD_W-1], sd_s9};
+  wire signed [COMPARE_W-1:0] on_wide_s9 = {{(COMPARE_W - PZL_TED_THR_CEIL_W) {1'b0}}, on_ceil_s9};
+  wire signed [COMPARE_W-1:0] off_wide_s9 = {{(COMPARE_W - PZL_TED_THR_CEIL_W) {1'b0}}, off_ceil_s9};
+
+  reg rise_s10;
+  reg fall_s10;
+
+  always @(posedge clk) begin
+    if (token_valid[7]) begin
+      rise_s10 <= warm_s9 & (sd_wide_s9 >= on_wide_s9);
+      fall_s10 <= sd_wide_s9 < off_wide_s9;
+    end
+  end
+
+  // lock state
+  wire lock_old_s10 = ~start_s10 & ted_lock[slot_s10];
+  wire lock_s10 = lock_old_s10 ? ~fall_s10 : rise_s10;
+  wire [NUM_CARRIERS-1:0] slot_select_s10 = valid_s10 ? (ONE_HOT_BASE << slot_s10) : {NUM_CARRIERS{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ted_lock <= {NUM_CARRIERS{1'b0}};
+    end else begin
+      ted_lock <= (ted_lock & ~ctx_direct_apply & ~slot_select_s10) | (lock_s10 ? slot_select_s10 : {NUM_CARRIERS{1'b0}});
+    end
+  end
+
+  // symbol token
+  reg valid_s11;
+  reg [SLOT_W-1:0] slot_s11;
+  reg first_s11;
+  reg apply_s11;
+  reg tlock_s11;
+  reg signed [PZL_DATA_W-1:0] i_s11;
+  reg signed [PZL_DATA_W-1:0] q_s11;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s11 <= 1'b0;
+      slot_s11  <= {SLOT_W{1'b0}};
+      first_s11 <= 1'b0;
+      apply_s11 <= 1'b0;
+      tlock_s11 <= 1'b0;
+    end else begin
+      valid_s11 <= valid_s10;
+      slot_s11  <= slot_s10;
+      first_s11 <= valid_s10 & start_s10;
+      apply_s11 <= valid_s10 & apply_s10;
+      tlock_s11 <= lock_s10;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid_s10) begin
+      i_s11 <= token_s10[2*PZL_DATA_W-1:PZL_DATA_W];
+      q_s11 <= token_s10[PZL_DATA_W-1:0];
+    end
+  end
+
+  assign ted_valid = valid_s11;
+  assign ted_slot  = slot_s11;
+  assign ted_first = first_s11;
+  assign ted_apply = apply_s11;
+  assign ted_i     = i_s11;
+  assign ted_q     = q_s11;
+  assign ted_tlock = tlock_s11;
+
+endmodule
