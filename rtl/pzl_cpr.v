@@ -58,7 +58,6 @@ module pzl_cpr #(
   localparam signed [PZL_CPR_METRIC_W-1:0] METRIC_ONE = PZL_CPR_METRIC_ONE;
   localparam signed [PZL_CPR_METRIC_W-1:0] METRIC_MINUS_ONE = -PZL_CPR_METRIC_ONE;
 
-  integer stage;
   integer carrier;
 
   // input token
@@ -220,7 +219,8 @@ module pzl_cpr #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : stage_shift_1
+    integer stage;
     token_pipe[2] <= token_s1;
     mod_pipe[2]   <= mod_s1;
     for (stage = 3; stage <= PZL_CPR_OUT_STAGE; stage = stage + 1) begin
@@ -238,7 +238,8 @@ module pzl_cpr #(
   reg  [PZL_CPR_GAIN_W-1:0]  gain_pipe [2:PZL_CPR_WRITE_STAGE-2];
   reg  [ 2*PZL_LOCK_FIELD_W-1:0] threshold_pipe[2:PZL_CPR_WRITE_STAGE];
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : stage_shift_2
+    integer stage;
     phase_pipe[2]     <= phase_s1;
     freq_pipe[2]      <= freq_s1;
     lock_pipe[2]      <= lock_s1;
@@ -319,7 +320,8 @@ module pzl_cpr #(
   reg  signed [PZL_CPR_METRIC_W-1:0] vote_plus_pipe   [4:PZL_CPR_WRITE_STAGE-1];
   reg  signed [PZL_CPR_METRIC_W-1:0] vote_minus_pipe  [4:PZL_CPR_WRITE_STAGE-1];
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : stage_shift_3
+    integer stage;
     product_i_cos_s4    <= x_i_s3 * cosine_s3;
     product_q_sin_s4    <= x_q_s3 * sine_s3;
     product_q_cos_s4    <= x_q_s3 * cosine_s3;
@@ -380,7 +382,8 @@ module pzl_cpr #(
   wire signed [PZL_CPR_ABS_W-1:0] z_i_wide_s6 = {z_i_s6[PZL_DATA_W-1], z_i_s6};
   wire signed [PZL_CPR_ABS_W-1:0] z_q_wide_s6 = {z_q_s6[PZL_DATA_W-1], z_q_s6};
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : stage_shift_4
+    integer stage;
     abs_i_s7    <= z_i_s6[PZL_DATA_W-1] ? -z_i_wide_s6 : z_i_wide_s6;
     abs_q_s7    <= z_q_s6[PZL_DATA_W-1] ? -z_q_wide_s6 : z_q_wide_s6;
     cross_i_s7  <= z_i_s6[PZL_DATA_W-1] ? -z_q_wide_s6 : z_q_wide_s6;

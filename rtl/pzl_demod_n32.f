@@ -1,0 +1,2 @@
+-f rtl/pzl_demod.f
+-GNUM_CARRIERS=32

@@ -1,0 +1,197 @@
+#ifndef PZL_DEMOD_REGS_H
+#define PZL_DEMOD_REGS_H
+
+#define PZL_ID_VALUE 0x505A4C44u
+
+/* global registers */
+#define PZL_REG_ID          0x000u
+#define PZL_REG_BUILD       0x004u
+#define PZL_REG_CTRL        0x008u
+#define PZL_REG_COMMIT      0x00Cu
+#define PZL_REG_IRQ_STATUS  0x010u
+#define PZL_REG_IRQ_ENABLE  0x014u
+#define PZL_REG_SLOT_ERRORS 0x018u
+#define PZL_REG_STATUS      0x01Cu
+#define PZL_REG_AGC         0x020u
+#define PZL_REG_LLR_SCALE   0x024u
+#define PZL_REG_TLOCK       0x028u
+#define PZL_REG_CLOCK       0x02Cu
+#define PZL_REG_RHO_MIN     0x030u
+#define PZL_REG_EST         0x034u
+
+/* per-carrier registers */
+#define PZL_CARRIER_BASE   0x100u
+#define PZL_CARRIER_STRIDE 0x040u
+#define PZL_CARRIER_REG(carrier, offset) \
+    (PZL_CARRIER_BASE + PZL_CARRIER_STRIDE * (unsigned)(carrier) + (offset))
+
+#define PZL_CREG_CFG      0x00u
+#define PZL_CREG_STEP     0x04u
+#define PZL_CREG_TLOOP    0x08u
+#define PZL_CREG_TPULL    0x0Cu
+#define PZL_CREG_CLOOP    0x10u
+#define PZL_CREG_CACQ     0x14u
+#define PZL_CREG_RING     0x18u
+#define PZL_CREG_CSTATUS  0x20u
+#define PZL_CREG_ESN0     0x24u
+#define PZL_CREG_FREQ     0x28u
+#define PZL_CREG_GAPS     0x2Cu
+#define PZL_CREG_DROPS    0x30u
+#define PZL_CREG_AGC_GAIN 0x34u
+
+/* coefficient memory, word k of set s */
+#define PZL_COEF_BASE       0x1000u
+#define PZL_COEF_SET_STRIDE 0x080u
+#define PZL_COEF_NUM_SETS   8u
+#define PZL_COEF_NUM_WORDS  21u
+#define PZL_COEF_REG(set, word) \
+    (PZL_COEF_BASE + PZL_COEF_SET_STRIDE * (unsigned)(set) + 4u * (unsigned)(word))
+#define PZL_COEF_MASK 0x0000FFFFu
+
+/* BUILD */
+#define PZL_BUILD_CARRIERS_SHIFT 0u
+#define PZL_BUILD_CARRIERS_MASK  0x000000FFu
+
+/* CTRL */
+#define PZL_CTRL_RESYNC_SHIFT 0u
+#define PZL_CTRL_RESYNC_MASK  0x00000001u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define PZL_IRQ_SLOT_ERROR_SHIFT 0u
+#define PZL_IRQ_SLOT_ERROR_MASK  0x00000001u
+#define PZL_IRQ_DROP_SHIFT       1u
+#define PZL_IRQ_DROP_MASK        0x00000002u
+#define PZL_IRQ_GAP_SHIFT        2u
+#define PZL_IRQ_GAP_MASK         0x00000004u
+#define PZL_IRQ_TLOCK_LOSS_SHIFT 3u
+#define PZL_IRQ_TLOCK_LOSS_MASK  0x00000008u
+#define PZL_IRQ_CLOCK_LOSS_SHIFT 4u
+#define PZL_IRQ_CLOCK_LOSS_MASK  0x00000010u
+#define PZL_IRQ_ALL_MASK         0x0000001Fu
+
+/* SLOT_ERRORS, GAPS and DROPS */
+#define PZL_COUNT_SHIFT 0u
+#define PZL_COUNT_MASK  0x0000FFFFu
+
+/* STATUS */
+#define PZL_STATUS_ALIGNED_SHIFT 0u
+#define PZL_STATUS_ALIGNED_MASK  0x00000001u
+#define PZL_STATUS_RESYNC_SHIFT  1u
+#define PZL_STATUS_RESYNC_MASK   0x00000002u
+
+/* AGC */
+#define PZL_AGC_REF_SHIFT    0u
+#define PZL_AGC_REF_MASK     0x00001FFFu
+#define PZL_AGC_RATE_SHIFT   16u
+#define PZL_AGC_RATE_MASK    0x000F0000u
+#define PZL_AGC_FREEZE_SHIFT 20u
+#define PZL_AGC_FREEZE_MASK  0x00100000u
+
+/* TLOCK and CLOCK */
+#define PZL_LOCK_ON_SHIFT  0u
+#define PZL_LOCK_ON_MASK   0x000000FFu
+#define PZL_LOCK_OFF_SHIFT 8u
+#define PZL_LOCK_OFF_MASK  0x0000FF00u
+#define PZL_LOCK_AVG_SHIFT 16u
+#define PZL_LOCK_AVG_MASK  0x000F0000u
+
+/* EST */
+#define PZL_EST_SHIFT_SHIFT 0u
+#define PZL_EST_SHIFT_MASK  0x0000000Fu
+#define PZL_EST_FLOOR_SHIFT 4u
+#define PZL_EST_FLOOR_MASK  0x000000F0u
+#define PZL_EST_M2MIN_SHIFT 8u
+#define PZL_EST_M2MIN_MASK  0x00FFFF00u
+
+/* CFG */
+#define PZL_CFG_ENABLE_SHIFT 0u
+#define PZL_CFG_ENABLE_MASK  0x00000001u
+#define PZL_CFG_MOD_SHIFT    1u
+#define PZL_CFG_MOD_MASK     0x00000006u
+#define PZL_CFG_MU_SHIFT     3u
+#define PZL_CFG_MU_MASK      0x00000018u
+#define PZL_CFG_SET_SHIFT    5u
+#define PZL_CFG_SET_MASK     0x000000E0u
+
+#define PZL_MOD_BPSK   0u
+#define PZL_MOD_QPSK   1u
+#define PZL_MOD_8PSK   2u
+#define PZL_MOD_16APSK 3u
+
+#define PZL_MU_PLUS1  0u
+#define PZL_MU_ZERO   1u
+#define PZL_MU_MINUS1 2u
+
+/* TLOOP and CLOOP */
+#define PZL_GAIN_KP_MANT_SHIFT  0u
+#define PZL_GAIN_KP_MANT_MASK   0x000000FFu
+#define PZL_GAIN_KP_SHIFT_SHIFT 8u
+#define PZL_GAIN_KP_SHIFT_MASK  0x00001F00u
+#define PZL_GAIN_KI_MANT_SHIFT  16u
+#define PZL_GAIN_KI_MANT_MASK   0x00FF0000u
+#define PZL_GAIN_KI_SHIFT_SHIFT 24u
+#define PZL_GAIN_KI_SHIFT_MASK  0x1F000000u
+
+/* TPULL */
+#define PZL_TPULL_SHIFT 0u
+#define PZL_TPULL_MASK  0x00FFFFFFu
+
+/* CACQ */
+#define PZL_CACQ_FLL_MANT_SHIFT  0u
+#define PZL_CACQ_FLL_MANT_MASK   0x000000FFu
+#define PZL_CACQ_FLL_SHIFT_SHIFT 8u
+#define PZL_CACQ_FLL_SHIFT_MASK  0x00001F00u
+#define PZL_CACQ_DWELL_SHIFT     16u
+#define PZL_CACQ_DWELL_MASK      0x000F0000u
+#define PZL_CACQ_LOSS_SHIFT      20u
+#define PZL_CACQ_LOSS_MASK       0x00F00000u
+
+/* RING */
+#define PZL_RING_SHIFT 0u
+#define PZL_RING_MASK  0x000007FFu
+
+/* CSTATUS */
+#define PZL_CSTATUS_TLOCK_SHIFT     0u
+#define PZL_CSTATUS_TLOCK_MASK      0x00000001u
+#define PZL_CSTATUS_CLOCK_SHIFT     1u
+#define PZL_CSTATUS_CLOCK_MASK      0x00000002u
+#define PZL_CSTATUS_ENABLED_SHIFT   2u
+#define PZL_CSTATUS_ENABLED_MASK    0x00000004u
+#define PZL_CSTATUS_ACQUIRING_SHIFT 3u
+#define PZL_CSTATUS_ACQUIRING_MASK  0x00000008u
+
+/* ESN0 */
+#define PZL_ESN0_SHIFT 0u
+#define PZL_ESN0_MASK  0x0000FFFFu
+
+/* reset values */
+#define PZL_CFG_RESET   0x00000022u
+#define PZL_STEP_RESET  0x80000000u
+#define PZL_TPULL_RESET 0x00418937u
+#define PZL_RING_RESET  0x000002DAu
+
+/* output beat, 64 bits */
+#define PZL_BEAT_LLR0_SHIFT    0u
+#define PZL_BEAT_LLR1_SHIFT    6u
+#define PZL_BEAT_LLR2_SHIFT    12u
+#define PZL_BEAT_LLR3_SHIFT    18u
+#define PZL_BEAT_LLR_MASK      0x3Fu
+#define PZL_BEAT_HARD_SHIFT    24u
+#define PZL_BEAT_HARD_MASK     0xFu
+#define PZL_BEAT_MOD_SHIFT     28u
+#define PZL_BEAT_MOD_MASK      0x3u
+#define PZL_BEAT_TLOCK_SHIFT   30u
+#define PZL_BEAT_TLOCK_MASK    0x1u
+#define PZL_BEAT_CLOCK_SHIFT   31u
+#define PZL_BEAT_CLOCK_MASK    0x1u
+#define PZL_BEAT_SEQ_SHIFT     32u
+#define PZL_BEAT_SEQ_MASK      0xFFFFu
+#define PZL_BEAT_DROP_SHIFT    48u
+#define PZL_BEAT_DROP_MASK     0x1u
+#define PZL_BEAT_CARRIER_SHIFT 56u
+#define PZL_BEAT_CARRIER_MASK  0x1Fu
+
+#define PZL_BEAT_FIELD(beat, field) \
+    ((unsigned)(((unsigned long long)(beat) >> PZL_BEAT_##field##_SHIFT) & PZL_BEAT_##field##_MASK))
+
+#endif
