@@ -3,10 +3,9 @@ pzl_ctx
 
 ``pzl_ctx`` holds the APB register file, the shadow registers, commit and
 pending, the statistics and interrupt, and the output FIFOs with their
-egress. It has no datapath arithmetic. This section gives the cycle timing
-that :doc:`interface` leaves to the implementation. Cycle ``t`` is always the
-cycle in which an APB access completes, and a register written in ``t`` reads
-the new value from ``t + 1``.
+egress. It has no datapath arithmetic, so only its cycle timing is given
+here. Cycle ``t`` is always the cycle in which an APB access completes, and a
+register written in ``t`` reads the new value from ``t + 1``.
 
 The block is split into ``pzl_ctx_apb`` (decode, registers, read mux),
 ``pzl_ctx_commit`` (pending, direct apply, drain timers), ``pzl_ctx_stats``
@@ -302,8 +301,10 @@ queue entries plus the read in flight are at most two. This sustains one beat
 per cycle while ``m_axis_tready`` is high, without a combinational path from
 ``m_axis_tready`` to the RAM.
 
-A symbol with ``dmp_valid`` in ``d`` can be on ``m_axis`` from ``d + 4`` at
-the earliest. ``m_axis_tdata`` changes only when the head is popped or loaded
+Under backpressure up to three symbols wait in the output queue besides the
+16 FIFO entries. A carrier that is alone in the output therefore holds 19
+symbols before its first drop. A symbol with ``dmp_valid`` in ``d`` can be on
+``m_axis`` from ``d + 4`` at the earliest. ``m_axis_tdata`` changes only when the head is popped or loaded
 into an empty queue.
 
 Not built yet

@@ -1,0 +1,259 @@
+module pzl_ctx_egress #(
+    parameter NUM_CARRIERS = 32
+) (
+    input  wire                            clk,
+    input  wire                            rst_n,
+
+    // demapped symbols
+    input  wire                            dmp_valid,
+    input  wire [$clog2(NUM_CARRIERS)-1:0] dmp_slot,
+    input  wire                            dmp_apply,
+    input  wire [23:0]                     dmp_llr,
+    input  wire [3:0]                      dmp_hard,
+    input  wire [1:0]                      dmp_mod,
+    input  wire                            dmp_tlock,
+    input  wire                            dmp_clock,
+
+    // events
+    output reg                             ctx_drop_valid,
+    output reg  [$clog2(NUM_CARRIERS)-1:0] ctx_drop_slot,
+    output reg                             ctx_fifo_applied_valid,
+    output reg  [$clog2(NUM_CARRIERS)-1:0] ctx_fifo_applied_slot,
+
+    // output stream
+    output wire                            m_axis_tvalid,
+    input  wire                            m_axis_tready,
+    output wire [63:0]                     m_axis_tdata
+);
+
+  `include "pzl_defs.vh"
+  `include "pzl_ctx_defs.vh"
+
+  localparam SLOT_W   = $clog2(NUM_CARRIERS);
+  localparam ADDR_W   = SLOT_W + PZL_FIFO_AW;
+  localparam RAM_DEPTH = NUM_CARRIERS * PZL_FIFO_DEPTH;
+  localparam [PZL_CTX_COUNT_W-1:0] COUNT_FULL = PZL_FIFO_DEPTH;
+
+  // input register
+  reg                       valid_s0;
+  reg  [SLOT_W-1:0]         slot_s0;
+  reg                       apply_s0;
+  reg  [PZL_CTX_TOKEN_W-1:0] token_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s0 <= 1'b0;
+      slot_s0  <= {SLOT_W{1'b0}};
+      apply_s0 <= 1'b0;
+    end else begin
+      valid_s0 <= dmp_valid;
+      if (dmp_valid) begin
+        slot_s0  <= dmp_slot;
+        apply_s0 <= dmp_apply;
+      end
+    end
+  end
+
+  // token payload is not reset, it is only used with valid_s0
+  always @(posedge clk) begin
+    if (dmp_valid) begin
+      token_s0 <= {dmp_clock, dmp_tlock, dmp_mod, dmp_hard, dmp_llr};
+    end
+  end
+
+  // per-carrier fifo state
+  wire [PZL_CTX_COUNT_W*NUM_CARRIERS-1:0] count_flat;
+  wire [PZL_FIFO_AW*NUM_CARRIERS-1:0]     write_pointer_flat;
+  wire [PZL_FIFO_AW*NUM_CARRIERS-1:0]     read_pointer_flat;
+  wire [PZL_SEQ_W*NUM_CARRIERS-1:0]       sequence_flat;
+  wire [NUM_CARRIERS-1:0]                 drop_flag;
+  wire [NUM_CARRIERS-1:0]                 fifo_request;
+  wire [NUM_CARRIERS-1:0]                 grant;
+  wire [SLOT_W-1:0]                       grant_index;
+
+  // write stage
+  wire [PZL_CTX_COUNT_W-1:0] write_count_s0;
+  wire [PZL_SEQ_W-1:0]       sequence_s0;
+  wire                       full_s0;
+  wire                       store_s0;
+  wire                       drop_s0;
+  wire [ADDR_W-1:0]          write_address_s0;
+  wire [PZL_FIFO_W-1:0]      write_data_s0;
+
+  assign write_count_s0   = count_flat[PZL_CTX_COUNT_W*slot_s0 +: PZL_CTX_COUNT_W];
+  assign sequence_s0      = sequence_flat[PZL_SEQ_W*slot_s0 +: PZL_SEQ_W];
+  assign full_s0          = write_count_s0 == COUNT_FULL;
+  assign store_s0         = valid_s0 && !full_s0;
+  assign drop_s0          = valid_s0 && full_s0;
+  assign write_address_s0 = {slot_s0, write_pointer_flat[PZL_FIFO_AW*slot_s0 +: PZL_FIFO_AW]};
+  assign write_data_s0    = {drop_flag[slot_s0], sequence_s0, token_s0};
+
+  always @(*) begin
+    ctx_drop_valid         = drop_s0;
+    ctx_drop_slot          = slot_s0;
+    ctx_fifo_applied_valid = valid_s0 && apply_s0;
+    ctx_fifo_applied_slot  = slot_s0;
+  end
+
+  // read issue
+  reg                    inflight_s1;
+  reg  [SLOT_W-1:0]      inflight_carrier_s1;
+  reg  [PZL_CTX_QUEUE_DEPTH-1:0] queue_valid;
+  wire                   queue_room;
+  wire                   issue;
+  wire [ADDR_W-1:0]      read_address;
+  wire [PZL_FIFO_W-1:0]  read_data_s1;
+
+  assign queue_room   = !queue_valid[PZL_CTX_QUEUE_DEPTH-1]
+                        && !(queue_valid[PZL_CTX_QUEUE_DEPTH-2] && inflight_s1);
+  assign issue        = queue_room && (|fifo_request);
+  assign read_address = {grant_index, read_pointer_flat[PZL_FIFO_AW*grant_index +: PZL_FIFO_AW]};
+
+  pzl_rr_arbiter #(
+      .WIDTH(NUM_CARRIERS)
+  ) u_arbiter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (fifo_request),
+      .advance    (issue),
+      .grant      (grant),
+      .grant_index(grant_index)
+  );
+
+  pzl_ram_1r1w #(
+      .WIDTH(PZL_FIFO_W),
+      .DEPTH(RAM_DEPTH)
+  ) u_fifo_ram (
+      .clk    (clk),
+      .rd_en  (issue),
+      .rd_addr(read_address),
+      .rd_data(read_data_s1),
+      .wr_en  (store_s0),
+      .wr_addr(write_address_s0),
+      .wr_data(write_data_s0)
+  );
+
+  // pointer, count, sequence and drop flag updates
+  genvar c;
+  generate
+    for (c = 0; c < NUM_CARRIERS; c = c + 1) begin : g_fifo
+      wire                       write_this;
+      wire                       store_this;
+      wire                       read_this;
+      reg  [PZL_CTX_COUNT_W-1:0] count_q;
+      reg  [PZL_FIFO_AW-1:0]     write_pointer_q;
+      reg  [PZL_FIFO_AW-1:0]     read_pointer_q;
+      reg  [PZL_SEQ_W-1:0]       sequence_q;
+      reg                        drop_flag_q;
+
+      assign write_this = valid_s0 && (slot_s0 == c);
+      assign store_this = write_this && !full_s0;
+      assign read_this  = issue && grant[c];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count_q         <= {PZL_CTX_COUNT_W{1'b0}};
+          write_pointer_q <= {PZL_FIFO_AW{1'b0}};
+          read_pointer_q  <= {PZL_FIFO_AW{1'b0}};
+          sequence_q      <= {PZL_SEQ_W{1'b0}};
+          drop_flag_q     <= 1'b0;
+        end else begin
+          if (store_this && !read_this) begin
+            count_q <= count_q + 1'b1;
+          end else if (read_this && !store_this) begin
+            count_q <= count_q - 1'b1;
+          end
+          if (store_this) begin
+            write_pointer_q <= write_pointer_q + 1'b1;
+          end
+          if (read_this) begin
+            read_pointer_q <= read_pointer_q + 1'b1;
+          end
+          if (write_this) begin
+            sequence_q  <= sequence_q + 1'b1;
+            drop_flag_q <= full_s0;
+          end
+        end
+      end
+
+      assign fifo_request[c] = count_q != {PZL_CTX_COUNT_W{1'b0}};
+
+      assign count_flat[PZL_CTX_COUNT_W*c +: PZL_CTX_COUNT_W] = count_q;
+      assign write_pointer_flat[PZL_FIFO_AW*c +: PZL_FIFO_AW] = write_pointer_q;
+      assign read_pointer_flat[PZL_FIFO_AW*c +: PZL_FIFO_AW]  = read_pointer_q;
+      assign sequence_flat[PZL_SEQ_W*c +: PZL_SEQ_W]          = sequence_q;
+      assign drop_flag[c]                                     = drop_flag_q;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_s1         <= 1'b0;
+      inflight_carrier_s1 <= {SLOT_W{1'b0}};
+    end else begin
+      inflight_s1 <= issue;
+      if (issue) begin
+        inflight_carrier_s1 <= grant_index;
+      end
+    end
+  end
+
+  // output queue, entry 0 drives m_axis
+  localparam DEPTH = PZL_CTX_QUEUE_DEPTH;
+  localparam ENTRY_W = PZL_CTX_ENTRY_W;
+
+  wire [ENTRY_W-1:0]       arriving_entry;
+  wire                     pop;
+  wire [ENTRY_W*DEPTH-1:0] queue_data;
+  wire [DEPTH-1:0]         shifted_valid;
+  wire [DEPTH-1:0]         place;
+  wire [ENTRY_W-1:0]       head_entry;
+
+  assign arriving_entry = {{(PZL_BEAT_CARRIER_W-SLOT_W){1'b0}}, inflight_carrier_s1, read_data_s1};
+  assign pop            = queue_valid[0] && m_axis_tready;
+  assign shifted_valid  = pop ? {1'b0, queue_valid[DEPTH-1:1]} : queue_valid;
+
+  // an arriving entry takes the first free place after the shift
+  assign place = {DEPTH{inflight_s1}} & ~shifted_valid & {shifted_valid[DEPTH-2:0], 1'b1};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_valid <= {DEPTH{1'b0}};
+    end else begin
+      queue_valid <= shifted_valid | place;
+    end
+  end
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_queue
+      wire [ENTRY_W-1:0] shifted_data;
+      reg  [ENTRY_W-1:0] data_q;
+
+      if (entry == DEPTH - 1) begin : g_last
+        assign shifted_data = data_q;
+      end else begin : g_inner
+        assign shifted_data = pop ? queue_data[ENTRY_W*(entry+1) +: ENTRY_W] : data_q;
+      end
+
+      // queue data is qualified by queue_valid and needs no reset
+      always @(posedge clk) begin
+        if (place[entry]) begin
+          data_q <= arriving_entry;
+        end else begin
+          data_q <= shifted_data;
+        end
+      end
+
+      assign queue_data[ENTRY_W*entry +: ENTRY_W] = data_q;
+    end
+  endgenerate
+
+  assign head_entry    = queue_data[ENTRY_W-1:0];
+  assign m_axis_tvalid = queue_valid[0];
+  assign m_axis_tdata  = {{(PZL_BEAT_W-PZL_BEAT_CARRIER_LSB-PZL_BEAT_CARRIER_W){1'b0}},
+                          head_entry[ENTRY_W-1:PZL_FIFO_W],
+                          {(PZL_BEAT_CARRIER_LSB-PZL_FIFO_W){1'b0}},
+                          head_entry[PZL_FIFO_W-1:0]};
+
+endmodule
