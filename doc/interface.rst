@@ -146,8 +146,10 @@ every latency that is stated in samples or symbols holds across it.
 Output beat
 -----------
 
-Every symbol is one beat. The carrier's FIFO is 16 entries deep. Beats are
-stable while ``m_axis_tvalid`` is high and ``m_axis_tready`` low.
+Every symbol is one beat. Each carrier's FIFO holds 16 symbols, and up to
+three more symbols of any carriers wait in the egress queue in front of the
+port. Beats are stable while ``m_axis_tvalid`` is high and ``m_axis_tready``
+low.
 
 .. list-table::
    :header-rows: 1
