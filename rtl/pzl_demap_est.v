@@ -30,18 +30,17 @@ module pzl_demap_est #(
   localparam RECIP_IN_STAGE = ROOT_STAGE + 4;
   localparam RECIP_STAGE = RECIP_IN_STAGE + PZL_DMP_RECIP_LAT;
   localparam HOLD_STAGE = PZL_DMP_EST_STAGE - 1;
-  localparam WRITE_STAGE = 7;
+  localparam WRITE_STAGE = 10;
+  localparam M2_LAST_STAGE = 5;
+  localparam WEIGHT_LAST_STAGE = 8;
 
   localparam [PZL_DMP_COUNT_W-1:0] COUNT_MAX = {PZL_DMP_COUNT_W{1'b1}};
   localparam [PZL_DMP_P2_W-1:0] P2_MAX = {PZL_DMP_P2_W{1'b1}};
   localparam [PZL_DMP_RADICAND_W-2:0] X_MAX = {(PZL_DMP_RADICAND_W - 1) {1'b1}};
   localparam [PZL_DMP_ESN0_W-1:0] ESN0_MAX = {PZL_DMP_ESN0_W{1'b1}};
 
-  integer stage;
   integer carrier;
-  integer bit_index;
   /* verilator lint_off UNUSEDSIGNAL */
-  integer bit_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // per-carrier state
@@ -65,7 +64,8 @@ module pzl_demap_est #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : loop_block_1
+    integer stage;
     slot_pipe[1]  <= slot_d0;
     first_pipe[1] <= first_d0;
     for (stage = 2; stage <= HOLD_STAGE; stage = stage + 1) begin
@@ -108,6 +108,8 @@ module pzl_demap_est #(
   // d1: energy, weight, hold decision, normalization
   function [PZL_EST_SHIFT_W-1:0] bit_length;
     input [PZL_DMP_COUNT_W-1:0] value;
+    integer bit_index;
+    integer bit_count;
     begin
       bit_length = {PZL_EST_SHIFT_W{1'b0}};
       for (bit_index = 0; bit_index < PZL_DMP_COUNT_W; bit_index = bit_index + 1) begin
@@ -121,6 +123,8 @@ module pzl_demap_est #(
 
   function [PZL_DMP_PAIR_W-1:0] zero_pairs;
     input [PZL_DMP_NORM_W-1:0] value;
+    integer bit_index;
+    integer bit_count;
     begin
       zero_pairs = PZL_DMP_MAX_PAIRS;
       for (bit_index = 0; bit_index < PZL_DMP_MAX_PAIRS; bit_index = bit_index + 1) begin
@@ -144,9 +148,10 @@ module pzl_demap_est #(
   reg  [ PZL_EST_FLOOR_W-1:0] floor_d2;
   reg  [ PZL_EST_FLOOR_W-1:0] floor_d3;
   reg  [ PZL_DMP_COUNT_W-1:0] count_pipe[2:WRITE_STAGE];
-  reg  [ PZL_EST_SHIFT_W-1:0] weight_pipe[3:WRITE_STAGE - 1];
+  reg  [ PZL_EST_SHIFT_W-1:0] weight_pipe[3:WEIGHT_LAST_STAGE];
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : loop_block_2
+    integer stage;
     energy_d2 <= square_i_d1 + square_q_d1;
     weight_d2 <= (count_bits_d1 < shift_d1) ? count_bits_d1 : shift_d1;
     pairs_d2  <= zero_pairs({1'b0, m2_d1});
@@ -163,7 +168,7 @@ module pzl_demap_est #(
       count_pipe[stage] <= count_pipe[stage-1];
     end
     weight_pipe[3] <= weight_d2;
-    for (stage = 4; stage <= WRITE_STAGE - 1; stage = stage + 1) begin
+    for (stage = 4; stage <= WEIGHT_LAST_STAGE; stage = stage + 1) begin
       weight_pipe[stage] <= weight_pipe[stage-1];
     end
     pairs_pipe[3] <= pairs_d2;
@@ -176,6 +181,9 @@ module pzl_demap_est #(
   localparam NORM4_W = PZL_DMP_M4_W + 4 * PZL_DMP_MAX_PAIRS;
   localparam DIFF2_W = PZL_DMP_M2_W + 2;
   localparam DIFF4_W = PZL_DMP_M4_W + 2;
+  localparam LOW4_W = DIFF4_W / 2;
+  localparam HIGH4_W = DIFF4_W - LOW4_W;
+  localparam M4_HIGH_W = PZL_DMP_M4_W - LOW4_W;
 
   wire [PZL_DMP_P2_W-1:0] p2_d2 = energy_d2[PZL_DMP_ENERGY_W-1] ? P2_MAX
                                  : energy_d2[PZL_DMP_P2_SHIFT+:PZL_DMP_P2_W];
@@ -190,17 +198,18 @@ module pzl_demap_est #(
   reg  signed [          DIFF2_W-1:0] m2_difference_d3;
   reg  [          PZL_DMP_MANT_W-1:0] mantissa_d3;
   reg  [      PZL_DMP_RADICAND_W-2:0] x_d3;
-  reg  [            PZL_DMP_M2_W-1:0] m2_pipe[3:WRITE_STAGE - 2];
+  reg  [            PZL_DMP_M2_W-1:0] m2_pipe[3:M2_LAST_STAGE];
   reg  [            PZL_DMP_M4_W-1:0] m4_pipe[3:WRITE_STAGE];
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : loop_block_3
+    integer stage;
     p2_d3            <= p2_d2;
     m2_difference_d3 <= $signed({2'b00, p2_d2, {PZL_DMP_AVG_FRAC{1'b0}}}) - $signed({2'b00, m2_d2});
     mantissa_d3      <= m2_normalized_d2[PZL_DMP_MANT_LSB+:PZL_DMP_MANT_W];
     x_d3             <= x_overflow_d2 ? X_MAX : m4_normalized_d2[PZL_DMP_X_SHIFT+:PZL_DMP_RADICAND_W-1];
     m2_pipe[3]       <= m2_d2;
     m4_pipe[3]       <= m4_d2;
-    for (stage = 4; stage <= WRITE_STAGE - 2; stage = stage + 1) begin
+    for (stage = 4; stage <= M2_LAST_STAGE; stage = stage + 1) begin
       m2_pipe[stage] <= m2_pipe[stage-1];
     end
     for (stage = 4; stage <= WRITE_STAGE; stage = stage + 1) begin
@@ -218,13 +227,11 @@ module pzl_demap_est #(
   endfunction
 
   // d3: rounded first difference, p4, mantissa square, noise floor
-  localparam P4_PRODUCT_W = 2 * PZL_DMP_P2_W;
-
-  wire [PZL_DMP_MANT_W-1:0] floor_shifted_d3 = mantissa_d3 >> floor_d3;
+  wire [PZL_DMP_P4_W-1:0] p4_d3 = p2_d3 * p2_d3;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [P4_PRODUCT_W-1:0] p2_square_d3 = p2_d3 * p2_d3;
   wire [DIFF4_W-1:0] half_step_d3 = half_step(weight_pipe[3]);
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [PZL_DMP_MANT_W-1:0] floor_shifted_d3 = mantissa_d3 >> floor_d3;
 
   reg  [           PZL_DMP_P4_W-1:0] p4_d4;
   reg  signed [         DIFF2_W-1:0] m2_rounded_d4;
@@ -233,8 +240,9 @@ module pzl_demap_est #(
   reg  [         PZL_DMP_MANT_W-1:0] noise_floor_pipe[4:NOISE_STAGE];
   reg  [     PZL_DMP_RADICAND_W-2:0] x_d4;
 
-  always @(posedge clk) begin
-    p4_d4               <= p2_square_d3[PZL_DMP_P4_SHIFT+:PZL_DMP_P4_W];
+  always @(posedge clk) begin : loop_block_4
+    integer stage;
+    p4_d4               <= p4_d3;
     m2_rounded_d4       <= m2_difference_d3 + $signed(half_step_d3[DIFF2_W-1:0]);
     mantissa_square_d4  <= mantissa_d3 * mantissa_d3;
     x_d4                <= x_d3;
@@ -247,49 +255,99 @@ module pzl_demap_est #(
     end
   end
 
-  // d4: weighted step of M2, second difference, radicand clamped at zero
+  // d4: weighted step of M2, low half of the second difference, radicand clamped at zero
+  // the 40-bit difference, rounding and sum of M4 each take two stages, low half
+  // first, to keep one 32-bit add per stage
+  wire [DIFF4_W-1:0] m4_target_d4 = {2'b00, p4_d4, {PZL_DMP_M4_FRAC{1'b0}}};
+  wire [DIFF4_W-1:0] m4_current_d4 = {2'b00, m4_pipe[4]};
+  wire [LOW4_W:0] m4_low_difference_d4 = {1'b0, m4_target_d4[LOW4_W-1:0]} - {1'b0, m4_current_d4[LOW4_W-1:0]};
   wire signed [PZL_DMP_RADICAND_W-1:0] radicand_signed_d4 =
       $signed({1'b0, mantissa_square_d4, 1'b0}) - $signed({1'b0, x_d4});
 
   // a step never leaves the range of the average
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  signed [          DIFF2_W-1:0] m2_step_d5;
+  reg  signed [           DIFF2_W-1:0] m2_step_d5;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  signed [          DIFF4_W-1:0] m4_difference_d5;
-  reg  [   PZL_DMP_RADICAND_W-1:0] radicand_d5;
+  reg         [            LOW4_W-1:0] m4_low_difference_d5;
+  reg                                  m4_borrow_d5;
+  reg         [           HIGH4_W-1:0] m4_target_high_d5;
+  reg         [           HIGH4_W-1:0] m4_current_high_d5;
+  reg         [PZL_DMP_RADICAND_W-1:0] radicand_d5;
 
   always @(posedge clk) begin
-    m2_step_d5       <= m2_rounded_d4 >>> weight_pipe[4];
-    m4_difference_d5 <= $signed({2'b00, p4_d4}) - $signed({2'b00, m4_pipe[4]});
-    radicand_d5      <= radicand_signed_d4[PZL_DMP_RADICAND_W-1] ? {PZL_DMP_RADICAND_W{1'b0}} : radicand_signed_d4;
+    m2_step_d5           <= m2_rounded_d4 >>> weight_pipe[4];
+    m4_low_difference_d5 <= m4_low_difference_d4[LOW4_W-1:0];
+    m4_borrow_d5         <= m4_low_difference_d4[LOW4_W];
+    m4_target_high_d5    <= m4_target_d4[DIFF4_W-1:LOW4_W];
+    m4_current_high_d5   <= m4_current_d4[DIFF4_W-1:LOW4_W];
+    radicand_d5          <= radicand_signed_d4[PZL_DMP_RADICAND_W-1] ? {PZL_DMP_RADICAND_W{1'b0}} : radicand_signed_d4;
   end
 
-  // d5: new M2, rounded second difference
-  wire [DIFF4_W-1:0] half_step_d5 = half_step(weight_pipe[5]);
+  // d5: new M2, high half of the second difference
+  reg [PZL_DMP_M2_W-1:0] m2_next_pipe[6:WRITE_STAGE];
+  reg [     DIFF4_W-1:0] m4_difference_d6;
 
-  reg  [    PZL_DMP_M2_W-1:0] m2_next_d6;
-  reg  signed [  DIFF4_W-1:0] m4_rounded_d6;
-
-  always @(posedge clk) begin
-    m2_next_d6    <= m2_pipe[5] + m2_step_d5[PZL_DMP_M2_W-1:0];
-    m4_rounded_d6 <= m4_difference_d5 + $signed(half_step_d5);
+  always @(posedge clk) begin : loop_block_5
+    integer stage;
+    m2_next_pipe[6]  <= m2_pipe[5] + m2_step_d5[PZL_DMP_M2_W-1:0];
+    m4_difference_d6 <= {m4_target_high_d5 - m4_current_high_d5 - {{(HIGH4_W - 1) {1'b0}}, m4_borrow_d5},
+                         m4_low_difference_d5};
+    for (stage = 7; stage <= WRITE_STAGE; stage = stage + 1) begin
+      m2_next_pipe[stage] <= m2_next_pipe[stage-1];
+    end
   end
 
-  // d6: weighted step of M4
+  // d6: rounding of the low half, where the half step of at most 2^14 lies
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [DIFF4_W-1:0] m4_step_d7;
+  wire [DIFF4_W-1:0] half_step_d6 = half_step(weight_pipe[6]);
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [PZL_DMP_M2_W-1:0] m2_next_d7;
+  wire [LOW4_W:0] m4_low_rounded_d6 = {1'b0, m4_difference_d6[LOW4_W-1:0]} + {1'b0, half_step_d6[LOW4_W-1:0]};
+
+  reg [ LOW4_W-1:0] m4_low_rounded_d7;
+  reg               m4_round_carry_d7;
+  reg [HIGH4_W-1:0] m4_difference_high_d7;
 
   always @(posedge clk) begin
-    m4_step_d7 <= m4_rounded_d6 >>> weight_pipe[6];
-    m2_next_d7 <= m2_next_d6;
+    m4_low_rounded_d7     <= m4_low_rounded_d6[LOW4_W-1:0];
+    m4_round_carry_d7     <= m4_low_rounded_d6[LOW4_W];
+    m4_difference_high_d7 <= m4_difference_d6[DIFF4_W-1:LOW4_W];
   end
 
-  // d7: new M4, write back
-  wire [PZL_DMP_M4_W-1:0] m4_next_d7 = m4_pipe[7] + m4_step_d7[PZL_DMP_M4_W-1:0];
-  wire write_d7 = valid_pipe[WRITE_STAGE];
-  wire [SLOT_W-1:0] slot_d7 = slot_pipe[WRITE_STAGE];
+  // d7: rounding of the high half
+  reg signed [DIFF4_W-1:0] m4_rounded_d8;
+
+  always @(posedge clk) begin
+    m4_rounded_d8 <= {m4_difference_high_d7 + {{(HIGH4_W - 1) {1'b0}}, m4_round_carry_d7}, m4_low_rounded_d7};
+  end
+
+  // d8: weighted step of M4
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [DIFF4_W-1:0] m4_step_d9;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    m4_step_d9 <= m4_rounded_d8 >>> weight_pipe[8];
+  end
+
+  // d9: low half of the new M4
+  wire [LOW4_W:0] m4_low_next_d9 = {1'b0, m4_pipe[9][LOW4_W-1:0]} + {1'b0, m4_step_d9[LOW4_W-1:0]};
+
+  reg [   LOW4_W-1:0] m4_low_next_d10;
+  reg                 m4_sum_carry_d10;
+  reg [M4_HIGH_W-1:0] m4_step_high_d10;
+
+  always @(posedge clk) begin
+    m4_low_next_d10  <= m4_low_next_d9[LOW4_W-1:0];
+    m4_sum_carry_d10 <= m4_low_next_d9[LOW4_W];
+    m4_step_high_d10 <= m4_step_d9[PZL_DMP_M4_W-1:LOW4_W];
+  end
+
+  // d10: high half of the new M4, write back
+  wire [M4_HIGH_W-1:0] m4_high_next_d10 =
+      m4_pipe[10][PZL_DMP_M4_W-1:LOW4_W] + m4_step_high_d10 + {{(M4_HIGH_W - 1) {1'b0}}, m4_sum_carry_d10};
+  wire [PZL_DMP_M4_W-1:0] m4_next_d10 = {m4_high_next_d10, m4_low_next_d10};
+  wire write_d10 = valid_pipe[WRITE_STAGE];
+  wire [SLOT_W-1:0] slot_d10 = slot_pipe[WRITE_STAGE];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -298,9 +356,9 @@ module pzl_demap_est #(
       count_state <= {(PZL_DMP_COUNT_W * NUM_CARRIERS) {1'b0}};
     end else begin
       for (carrier = 0; carrier < NUM_CARRIERS; carrier = carrier + 1) begin
-        if (write_d7 && (slot_d7 == carrier[SLOT_W-1:0])) begin
-          m2_state[carrier*PZL_DMP_M2_W+:PZL_DMP_M2_W]          <= m2_next_d7;
-          m4_state[carrier*PZL_DMP_M4_W+:PZL_DMP_M4_W]          <= m4_next_d7;
+        if (write_d10 && (slot_d10 == carrier[SLOT_W-1:0])) begin
+          m2_state[carrier*PZL_DMP_M2_W+:PZL_DMP_M2_W]          <= m2_next_pipe[WRITE_STAGE];
+          m4_state[carrier*PZL_DMP_M4_W+:PZL_DMP_M4_W]          <= m4_next_d10;
           count_state[carrier*PZL_DMP_COUNT_W+:PZL_DMP_COUNT_W] <= count_pipe[WRITE_STAGE];
         end else if (direct_restart[carrier]) begin
           count_state[carrier*PZL_DMP_COUNT_W+:PZL_DMP_COUNT_W] <= {PZL_DMP_COUNT_W{1'b0}};
@@ -346,7 +404,8 @@ module pzl_demap_est #(
   reg signed [PZL_DMP_ROOT_W:0] noise_difference_d22;
   reg [PZL_DMP_ROOT_W-1:0] signal_pipe[NOISE_STAGE:RECIP_STAGE];
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : loop_block_6
+    integer stage;
     noise_difference_d22 <= $signed({2'b00, mantissa_pipe[ROOT_STAGE]}) - $signed({1'b0, signal_root});
     signal_pipe[NOISE_STAGE] <= signal_root;
     for (stage = NOISE_STAGE + 1; stage <= RECIP_STAGE; stage = stage + 1) begin
@@ -364,6 +423,8 @@ module pzl_demap_est #(
   // normalize the noise power for the reciprocal
   function [PZL_DMP_EXP_W-1:0] leading_zeros;
     input [PZL_DMP_ROOT_W-1:0] value;
+    integer bit_index;
+    integer bit_count;
     begin
       leading_zeros = {PZL_DMP_EXP_W{1'b1}};
       for (bit_index = 0; bit_index < PZL_DMP_ROOT_W; bit_index = bit_index + 1) begin
@@ -380,7 +441,8 @@ module pzl_demap_est #(
   reg [PZL_DMP_ROOT_W-1:0] noise_normalized_d25;
   reg [PZL_DMP_EXP_W-1:0]  noise_exponent_pipe[NORM_STAGE + 1:RECIP_STAGE + 1];
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : loop_block_7
+    integer stage;
     noise_exponent_d24   <= leading_zeros({1'b0, noise_d23});
     noise_d24            <= noise_d23;
     noise_normalized_d25 <= {1'b0, noise_d24} << noise_exponent_d24;
@@ -409,7 +471,8 @@ module pzl_demap_est #(
   // amplitude waits for the reciprocal
   reg [PZL_DMP_ROOT_W-1:0] amplitude_pipe[AMP_STAGE + 1:RECIP_STAGE];
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : loop_block_8
+    integer stage;
     amplitude_pipe[AMP_STAGE+1] <= amplitude;
     for (stage = AMP_STAGE + 2; stage <= RECIP_STAGE; stage = stage + 1) begin
       amplitude_pipe[stage] <= amplitude_pipe[stage-1];

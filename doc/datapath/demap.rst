@@ -25,8 +25,8 @@ Per-carrier state
      - 25
      - Average of ``p2`` with 8 fraction bits
    * - ``M4``
-     - 30
-     - Average of ``p4``
+     - 38
+     - Average of ``p4`` with 4 fraction bits
    * - ``count``
      - 15
      - Symbols in the averages, saturating at 32767
@@ -77,13 +77,13 @@ with weight ``2^-w``:
 
 ``p2 = min((z_I^2 + z_Q^2) >> 14, 2^17 - 1)``
 
-``p4 = (p2 p2) >> 4``
+``p4 = p2 p2``
 
 ``w = min(bitlen(n), SHIFT)``
 
 ``M2' = M2 + step(256 p2 - M2)``
 
-``M4' = M4 + step(p4 - M4)``
+``M4' = M4 + step(16 p4 - M4)``
 
 ``count' = min(n + 1, 32767)``
 
@@ -106,7 +106,7 @@ normalized operands.
 
 #. ``j`` is the largest integer in ``[0, 13]`` for which ``M2 4^j < 2^26``.
 #. ``m = (M2 4^j) >> 11``, 15 bits.
-#. ``X = min((M4 16^j) >> 2, 2^31 - 1)``.
+#. ``X = min((M4 16^j) >> 10, 2^31 - 1)``.
 #. ``R = max(2 m^2 - X, 0)``, the radicand for ``k_a = 1``.
 #. ``S = isqrt(R)``, the signal power in units of ``m``.
 #. ``N = max(m - S, max(m >> FLOOR, 1))``, the noise power.
@@ -120,9 +120,9 @@ normalized operands.
 In these terms the amplitude over noise power ``A / N`` in input units is
 ``G 2^(H - 33)``, and Es/N0 is ``S / N``. Because ``m`` has at least 13 bits,
 ``N`` is resolved to about ``(1 + Es/N0) 2^-13`` of itself, which is about
-1% at 20 dB. ``M4`` is an integer in units of 16 ``p2^2``, so at a quarter of
-``A_NOM`` its rounding noise moves the estimate by up to about 0.1 dB around
-12 dB.
+1% at 20 dB. With ``SHIFT`` = 8 the rounded steps leave a noise of about
+3.3 LSB on each average. This is negligible for ``M4``, and for ``M2`` at a
+quarter of ``A_NOM`` it is about 0.4 LSB of ``m``.
 
 The estimate is used when ``n >= 64`` and ``M2 >= 256 M2MIN``. Otherwise the
 carrier holds its scale. The held values take effect as follows, at the LLR
@@ -190,8 +190,10 @@ holds ``LLR0`` in ``[5:0]`` to ``LLR3`` in ``[23:18]`` with unused LLRs
 zero, ``dmp_hard`` bit ``i`` is ``b_i`` with unused bits zero, and
 ``dmp_mod``, ``dmp_apply``, ``dmp_tlock`` and ``dmp_clock`` are the token's.
 
-The averages are read one cycle after ``cpr_valid`` and written seven cycles
-later. The held scale and ``esn0`` are read and written in one stage.
+The averages are read one cycle after ``cpr_valid`` and written ten cycles
+later, because the 40-bit difference, rounding and sum of the ``M4`` update
+each take two stages. The held scale and ``esn0`` are read and written in one
+stage.
 
 .. list-table::
    :header-rows: 1

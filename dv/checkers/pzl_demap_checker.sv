@@ -98,8 +98,8 @@ module pzl_demap_est_checker #(
     input logic [3:0] shift_d1,
     input logic valid_d2,
     input logic [3:0] weight_d2,
-    input logic write_d7,
-    input logic [$clog2(NUM_CARRIERS)-1:0] slot_d7,
+    input logic write_d10,
+    input logic [$clog2(NUM_CARRIERS)-1:0] slot_d10,
     input logic hold_write_d43,
     input logic [4:0] used_exponent_d43
 );
@@ -121,7 +121,7 @@ module pzl_demap_est_checker #(
       end
     end else begin
       for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
-        if (write_d7 && slot_d7 == SLOT_W'(carrier)) begin
+        if (write_d10 && slot_d10 == SLOT_W'(carrier)) begin
           since_write[carrier] <= SPACING_W'(1);
         end else if (since_write[carrier] != SPACING_W'(SPACING)) begin
           since_write[carrier] <= since_write[carrier] + 1'b1;
@@ -132,8 +132,8 @@ module pzl_demap_est_checker #(
 
   pzl_demap_write_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
-    write_d7 |-> since_write[slot_d7] == SPACING_W'(SPACING))
-  else $error("pzl_demap: averages of carrier %0d written again after %0d cycles", slot_d7, since_write[slot_d7]);
+    write_d10 |-> since_write[slot_d10] == SPACING_W'(SPACING))
+  else $error("pzl_demap: averages of carrier %0d written again after %0d cycles", slot_d10, since_write[slot_d10]);
 
   // weight 2^-w with w = min(ceil(log2(n + 1)), SHIFT), so the weights of a restart sum to one
   pzl_demap_weight_limit :
@@ -194,8 +194,8 @@ bind pzl_demap_est pzl_demap_est_checker #(
     .shift_d1         (shift_d1),
     .valid_d2         (valid_pipe[2]),
     .weight_d2        (weight_d2),
-    .write_d7         (write_d7),
-    .slot_d7          (slot_d7),
+    .write_d10        (write_d10),
+    .slot_d10         (slot_d10),
     .hold_write_d43   (hold_write_d43),
     .used_exponent_d43(used_exponent_d43)
 );

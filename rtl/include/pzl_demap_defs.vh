@@ -5,14 +5,14 @@ localparam PZL_DMP_APSK_W = 48;
 
 // estimator state
 localparam PZL_DMP_P2_W     = 17;
-localparam PZL_DMP_P4_W     = 30;
+localparam PZL_DMP_P4_W     = 2 * PZL_DMP_P2_W;
 localparam PZL_DMP_AVG_FRAC = 8;
+localparam PZL_DMP_M4_FRAC  = 4;
 localparam PZL_DMP_M2_W     = PZL_DMP_P2_W + PZL_DMP_AVG_FRAC;
-localparam PZL_DMP_M4_W     = PZL_DMP_P4_W;
+localparam PZL_DMP_M4_W     = PZL_DMP_P4_W + PZL_DMP_M4_FRAC;
 localparam PZL_DMP_COUNT_W  = 15;
 localparam PZL_DMP_ENERGY_W = 2 * PZL_DATA_W;
 localparam PZL_DMP_P2_SHIFT = 14;
-localparam PZL_DMP_P4_SHIFT = 4;
 localparam PZL_DMP_VALID_COUNT = 64;
 
 // EST fields
@@ -25,7 +25,7 @@ localparam PZL_DMP_PAIR_W     = 4;
 localparam PZL_DMP_MAX_PAIRS  = 13;
 localparam PZL_DMP_MANT_W     = 15;
 localparam PZL_DMP_MANT_LSB   = 11;
-localparam PZL_DMP_X_SHIFT    = 2;
+localparam PZL_DMP_X_SHIFT    = 10;
 localparam PZL_DMP_ROOT_W     = 16;
 localparam PZL_DMP_RADICAND_W = 2 * PZL_DMP_ROOT_W;
 localparam PZL_DMP_AMP_SHIFT  = 15;
@@ -58,7 +58,7 @@ localparam PZL_DMP_ROUND_BASE = 46;
 localparam PZL_DMP_ROUND_MAX  = 40;
 localparam PZL_DMP_CLAMP_W    = 8;
 
-// pipeline: averages read in d0 and written at the end of d7, held scale in
+// pipeline: averages read in d0 and written at the end of d10, held scale in
 // d43, token out in d51
 localparam PZL_DMP_SQRT_LAT   = PZL_DMP_ROOT_W;
 localparam PZL_DMP_RECIP_LAT  = PZL_DMP_ROOT_W;

@@ -91,20 +91,20 @@ class DemapRef {
     uint64_t m4 = state.m4;
     uint64_t energy = static_cast<uint64_t>(int64_t(z_i) * z_i + int64_t(z_q) * z_q);
     uint64_t p2 = std::min<uint64_t>(energy >> 14, (1u << 17) - 1);
-    uint64_t p4 = (p2 * p2) >> 4;
+    uint64_t p4 = p2 * p2;
     int weight = std::min<int>(bitlen(n), shift);
     auto rounded_step = [weight](int64_t difference) {
       return weight == 0 ? difference : (difference + (int64_t(1) << (weight - 1))) >> weight;
     };
     state.m2 = static_cast<uint64_t>(int64_t(m2) + rounded_step(int64_t(256 * p2) - int64_t(m2)));
-    state.m4 = static_cast<uint64_t>(int64_t(m4) + rounded_step(int64_t(p4) - int64_t(m4)));
+    state.m4 = static_cast<uint64_t>(int64_t(m4) + rounded_step(int64_t(16 * p4) - int64_t(m4)));
     state.count = static_cast<uint32_t>(std::min<uint64_t>(n + 1, 32767));
 
     // scale
     int j = 13;
     while (j > 0 && (static_cast<unsigned __int128>(m2) << (2 * j)) >= (static_cast<unsigned __int128>(1) << 26)) --j;
     uint64_t mantissa = static_cast<uint64_t>((static_cast<unsigned __int128>(m2) << (2 * j)) >> 11);
-    unsigned __int128 x_wide = (static_cast<unsigned __int128>(m4) << (4 * j)) >> 2;
+    unsigned __int128 x_wide = (static_cast<unsigned __int128>(m4) << (4 * j)) >> 10;
     uint64_t x = x_wide > ((1u << 31) - 1) ? ((1u << 31) - 1) : static_cast<uint64_t>(x_wide);
     int64_t radicand_signed = int64_t(2 * mantissa * mantissa) - int64_t(x);
     uint64_t radicand = radicand_signed < 0 ? 0 : static_cast<uint64_t>(radicand_signed);

@@ -12,7 +12,12 @@
 
 namespace {
 
-constexpr int kCarriers = 8;
+#ifndef DEMAP_CARRIERS
+#define DEMAP_CARRIERS 8
+#endif
+
+constexpr int kCarriers = DEMAP_CARRIERS;
+constexpr int kRunScale = kCarriers / 8;
 constexpr int kLatency = 52;
 constexpr int kSpacing = 2 * kCarriers;
 constexpr uint32_t kEstReset = 0x00004088;
@@ -245,9 +250,12 @@ class Bench {
         double readback_db = 10.0 * std::log10(esn0_readback(expected.slot) / 256.0);
         double float_db = 10.0 * std::log10(expected.float_esn0);
         ++float_compared_;
-        // N is resolved to one part in m >= 2^13, M4 carries rounding noise of about
-        // sqrt(2^8 / 24) LSB of 16 p2^2 units, p2 is floored to an integer, and the
-        // readback and the reciprocal each floor by up to one Q8.8 step
+        // N is resolved to one part in m >= 2^13, and p2 is floored to an integer. The
+        // rounding noise of the averages, about sqrt(2^8 / 24) LSB of 2^-8 p2 (M2) and
+        // 2^-4 p2^2 (M4), is held to a 3-sigma radicand term of 16 sqrt(2^8 / 24) p2^2.
+        // That covers M2 up to about half of A_NOM, and above that M2 is small next to
+        // the resolution of m. The readback and the reciprocal each floor by up to one
+        // Q8.8 step.
         double ratio = expected.float_esn0;
         double signal_p2 = expected.float_signal / 16384.0;
         double noise_p2 = expected.float_noise / 16384.0;
@@ -282,7 +290,7 @@ class Bench {
 
   void direct_apply_all() {
     drive();
-    top_->ctx_direct_apply = (1u << kCarriers) - 1;
+    top_->ctx_direct_apply = static_cast<uint32_t>((uint64_t(1) << kCarriers) - 1);
     top_->eval();
     for (int slot = 0; slot < kCarriers; ++slot) ref_.direct_apply(slot, shadow_cfg_[slot], shadow_apsk_[slot]);
     check_output();
@@ -373,13 +381,13 @@ class Bench {
 // the Es/N0 readback must converge to the true value, independent of the reference
 int run_estimator() {
   Bench bench(11);
-  const double esn0_db[kCarriers] = {3.0, 6.0, 10.0, 15.0, 3.0, 8.0, 12.0, 20.0};
-  const double level[kCarriers] = {1.0, 1.0, 1.0, 1.0, 0.5, 2.0, 0.25, 1.0};
+  const double esn0_db[8] = {3.0, 6.0, 10.0, 15.0, 3.0, 8.0, 12.0, 20.0};
+  const double level[8] = {1.0, 1.0, 1.0, 1.0, 0.5, 2.0, 0.25, 1.0};
   for (int slot = 0; slot < kCarriers; ++slot) {
     Signal signal;
-    signal.mod = (slot == 5) ? 0 : 1;
-    signal.amplitude = kNominal * level[slot];
-    signal.noise = signal.amplitude * std::pow(10.0, -esn0_db[slot] / 20.0) / std::sqrt(2.0);
+    signal.mod = (slot % 8 == 5) ? 0 : 1;
+    signal.amplitude = kNominal * level[slot % 8];
+    signal.noise = signal.amplitude * std::pow(10.0, -esn0_db[slot % 8] / 20.0) / std::sqrt(2.0);
     bench.enable(slot, signal);
   }
   bench.compare_float();
@@ -387,9 +395,9 @@ int run_estimator() {
   int failures = 0;
   double average_db[kCarriers] = {};
   int samples = 0;
-  for (int cycle = 0; cycle < 400000; ++cycle) {
+  for (int cycle = 0; cycle < 400000 * kRunScale; ++cycle) {
     bench.step(false);
-    if (cycle >= 20000 && cycle % 997 == 0) {
+    if (cycle >= 20000 * kRunScale && cycle % 997 == 0) {
       ++samples;
       for (int slot = 0; slot < kCarriers; ++slot) average_db[slot] += 10.0 * std::log10(bench.readback(slot) / 256.0);
     }
@@ -397,8 +405,8 @@ int run_estimator() {
   bench.drain();
   for (int slot = 0; slot < kCarriers; ++slot) {
     average_db[slot] /= samples;
-    std::printf("estimator slot %d Es/N0 %.1f dB, mean estimate %.2f dB\n", slot, esn0_db[slot], average_db[slot]);
-    if (std::fabs(average_db[slot] - esn0_db[slot]) > 0.5) ++failures;
+    std::printf("estimator slot %d Es/N0 %.1f dB, mean estimate %.2f dB\n", slot, esn0_db[slot % 8], average_db[slot]);
+    if (std::fabs(average_db[slot] - esn0_db[slot % 8]) > 0.5) ++failures;
   }
   std::printf("estimator: readback against floating point on %llu tokens, %llu outside the resolution bound\n",
               static_cast<unsigned long long>(bench.float_compared()),
@@ -418,11 +426,11 @@ int run_random(uint32_t seed) {
     signal.mod = static_cast<int>(rng() % 2);
     signal.amplitude = kNominal * (0.05 + 3.0 * (rng() % 1000) / 1000.0);
     signal.noise = signal.amplitude * (rng() % 1000) / 1000.0;
-    signal.raw = (slot == 7);
+    signal.raw = (slot % 8 == 7);
     bench.enable(slot, signal);
   }
   bench.direct_apply_all();
-  for (int cycle = 0; cycle < 300000; ++cycle) bench.step(true);
+  for (int cycle = 0; cycle < 300000 * kRunScale; ++cycle) bench.step(true);
   bench.drain();
   std::printf("random: %llu tokens checked, %llu used the estimate\n", static_cast<unsigned long long>(bench.checked()),
               static_cast<unsigned long long>(bench.estimates_used()));

@@ -23,6 +23,7 @@ unit-demap: $(DEMAP_TEST_SOURCES) dv/unit/demap/demap_ref.h dv/unit/demap/sqrt_t
 	  --top-module pzl_recip --Mdir $(DEMAP_TEST_DIR)/recip -o tb_recip \
 	  > $(DEMAP_TEST_DIR)/build_recip.log 2>&1 || { cat $(DEMAP_TEST_DIR)/build_recip.log; exit 1; }
 	$(VERILATOR) $(DEMAP_TEST_FLAGS) -GNUM_CARRIERS=$(DEMAP_TEST_CARRIERS) \
+	  -CFLAGS -DDEMAP_CARRIERS=$(DEMAP_TEST_CARRIERS) \
 	  $(DEMAP_TEST_SOURCES) $(CURDIR)/dv/unit/demap/demap_tb.cpp \
 	  --top-module pzl_demap --Mdir $(DEMAP_TEST_DIR)/n$(DEMAP_TEST_CARRIERS) -o tb_demap \
 	  > $(DEMAP_TEST_DIR)/build_demap.log 2>&1 || { cat $(DEMAP_TEST_DIR)/build_demap.log; exit 1; }
