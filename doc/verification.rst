@@ -239,8 +239,14 @@ a rule of :doc:`interface` written out as expected values.
      - Code 0x8000 is a gain of exactly one, and ``isqrt`` is checked
        against ``r^2 <= v < (r + 1)^2``
    * - M2M4 estimator
-     - ``ESN0`` within 2 % of ``S / N`` for the exact moments of a
-       constant-modulus signal in Gaussian noise from 0 to 15 dB
+     - ``ESN0`` within 2 % of ``S / N`` and ``G 2^(H - 33)`` within 2 % of
+       ``A / N`` for the exact moments of a constant-modulus signal in
+       Gaussian noise from 0 to 15 dB, at ``A_NOM`` and a quarter of it.
+       The default held gain is ``A_NOM`` at 10 dB
+   * - Demapper averages
+     - ``M2``, ``M4`` and ``count`` over 3,000 random symbols for every
+       ``SHIFT`` equal a floating-point evaluation of the rounded steps and
+       weights, and a full-scale symbol clips ``p2`` at ``2^17 - 1``
    * - NCO
      - The number of symbols over 5,000 samples equals the count from the
        sum of ``1 / W`` within one, for four steps with the loop gains at 0
@@ -259,3 +265,200 @@ a rule of :doc:`interface` written out as expected values.
        writes, masks, direct apply at ``t + 2``, refused shadow and
        coefficient writes, gap and slot-error counting, write-1-to-clear,
        resync stop and realignment
+
+Stimulus generator
+------------------
+
+``dv/gen/pzl_gen.py`` writes the input stream, the register writes and the
+transmitted truth of one scenario for one build. It needs Python 3 and
+NumPy, and a scenario with fixed seed always gives the same files. Each
+carrier is a root-raised-cosine signal evaluated at the exact sample times
+of its own clock, with timing phase, drift, frequency offset, phase, level
+and noise drawn per carrier, so the interpolator sees a true fractional
+delay and not a resampled signal. The file formats, the signal model and
+the scenario keys are described in ``dv/gen/FORMAT.rst``.
+
+Scenarios are kept in ``dv/tests/cases`` and the generated files in
+``build/tb/stim``, which the make targets fill before a test runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Scenario
+     - Content
+   * - ``random_qpsk``
+     - QPSK, mu = 1, ratio 2.2 to 4.0, drift up to 500 ppm, offset up to
+       0.002 cycle per symbol, Es/N0 12 to 25 dB
+   * - ``random_mixed``
+     - Every modulation and detector mode, random ring ratio
+   * - ``ratio_edges``
+     - Ratios of exactly 2.2 and 4.0 on alternate carriers
+   * - ``nco_drift``
+     - Drift of +-1,500 and +-1,900 ppm, long enough for several interpolant
+       slips
+   * - ``all_zero``
+     - Valid samples of value zero on every carrier
+   * - ``gaps``
+     - Gaps drawn per sample in the stream
+   * - ``wrap``
+     - Short noiseless stream at ratio 2.2, looped to wrap the sequence
+       numbers
+   * - ``isolation_a``, ``isolation_b``
+     - Carrier 3 identical, every other carrier's data, configuration and
+       enable different
+
+Testbench
+---------
+
+The testbench in ``dv/tb`` is class based and runs under Verilator with
+``--timing``. One binary per build (``build/tb-n8``, ``build/tb-n32``) holds
+every test, and ``+TEST=name`` and ``+SEED=n`` select the test and the seed
+of the source, sink and test randomness. The design, the bound checkers and
+the model are compiled into the binary from ``dv/sim.f`` and ``dv/model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Class
+     - Job
+   * - ``pzl_env``
+     - Clock loop, reset tracking, model calls, register view, helpers
+   * - ``pzl_apb_driver``
+     - APB4 accesses, waits for ``pready``, returns ``PSLVERR`` and the
+       number of wait states
+   * - ``pzl_source``
+     - Plays a stimulus file, loops it on request, and inserts gaps, idle
+       bursts and slot errors. Idle cycles carry random ``tdata`` and
+       ``tuser``
+   * - ``pzl_sink``
+     - Random ``m_axis_tready`` with a ready percentage and long stalls
+   * - ``pzl_scoreboard``
+     - Matches beats to model symbols per carrier, infers drops, records
+       beats for the isolation test
+   * - ``pzl_coverage``
+     - Covergroups for modulation, mu, ratio, drops, events and stall
+       lengths
+
+Every cycle is processed in one place, in this order: reset tracking, the
+APB access that completes in the cycle, the input port, the output beat,
+then the stimulus for the next cycle. Test threads wait on an event that
+the clock loop raises after this, so a test always sees the checks of the
+cycle it waited for.
+
+The model is called from the first cycle after the internal reset, in which
+``pready`` rises. ``s_axis_tready`` must rise exactly one cycle later, and
+the model sees ``tvalid`` only while ``s_axis_tready`` is high. A reset
+restarts the model and drops every expected symbol.
+
+A beat of carrier ``c`` with sequence number ``s`` is matched as follows.
+Model symbols of ``c`` are taken in order until one has ``SEQ`` = ``s``.
+Every symbol passed over counts as dropped, ``DROP`` must be 1 exactly when
+at least one was passed over, and the beat must equal the model beat with
+that ``DROP``. Without backpressure a dropped symbol is an error. At the end
+of a test the model is flushed, and a symbol that the model produced more
+than ``DRAIN + 16 N + 64`` cycles earlier and that was never delivered is
+an error. Beats must hold while ``m_axis_tready`` is low, reserved bits must
+be zero and the carrier index in range.
+
+Reads are compared with the model in ``PSLVERR`` and in every bit the model
+predicts exactly. ``DROPS`` and ``IRQ_STATUS.DROP`` are checked by the tests
+against the drops seen at the sink, and the status registers and lock-loss
+bits only with ``+STRICT_STATUS``. Some counts are also checked without the
+model: the testbench follows the slot counter from the port and counts gaps,
+slot errors and processed samples per carrier, and the number of symbols of
+every enabled carrier must be within 3% of the samples divided by
+``2 STEP``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Plusarg
+     - Effect
+   * - ``+TEST=name``, ``+SEED=n``
+     - Test and seed
+   * - ``+STIM_DIR=path``
+     - Stimulus folder, ``build/tb/stim`` by default
+   * - ``+MAX_CYCLES=n``
+     - Watchdog, 3,000,000 cycles by default
+   * - ``+STRICT_STATUS``
+     - Compare the status registers with the model on every read
+   * - ``+TRACE_CARRIER=c``
+     - Print every beat of carrier ``c`` with its decoded fields
+
+A test fails on any testbench error, on a failed assertion of a bound
+checker, and on the watchdog. It prints ``TEST PASSED`` or ``TEST FAILED``
+and returns a non-zero status on failure.
+
+Test plan
+---------
+
+Every test runs on both builds with ``make tb-<test>``, except
+``seq_wrap``, which needs ``2.2 x 65,536 x N`` cycles and runs on the small
+build only. ``TB_SEED`` sets the seed (1 by default), and a log per test
+and build is written to ``build/tb/logs``. The stream tests loop their
+stimulus so that no carrier sees gaps at the end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Stimulus and checks
+   * - ``random_qpsk``
+     - ``random_qpsk`` on every carrier without backpressure. Every beat
+       matches, no drop, symbol count per carrier, ``GAPS``, ``DROPS`` and
+       ``SLOT_ERRORS`` read 0
+   * - ``random_mixed``, ``ratio_edges``, ``nco_drift``
+     - As ``random_qpsk`` with their scenarios
+   * - ``all_zero``
+     - Zero samples on every carrier. The timing NCO keeps the nominal
+       symbol rate and every beat matches
+   * - ``gaps``
+     - 2% random gaps and twelve idle bursts of up to ``4 N`` cycles.
+       ``GAPS`` of every carrier lies between the port counts 8 cycles
+       before and at the read, and ``IRQ_STATUS.GAP`` is set
+   * - ``backpressure``
+     - ``random_mixed`` with a 70% ready sink and stalls of up to ``40 N``
+       cycles. Drops must occur, ``DROP`` and ``SEQ`` must agree with the
+       model symbols, ``DROPS`` equals the drops seen at the sink and
+       ``IRQ_STATUS.DROP`` is set
+   * - ``seq_wrap``
+     - ``wrap`` looped with backpressure until the sequence numbers wrap. At
+       least one carrier wraps from 65535 to 0
+   * - ``isolation``
+     - ``isolation_a``, reset, ``isolation_b``. The beats of carrier 3 are
+       bit-identical in both runs
+   * - ``commit_disabled``
+     - A commit to a disabled carrier keeps it silent, a second commit
+       enables it. The first beat has ``SEQ`` = 0 and the symbol rate holds
+   * - ``disable_reenable``
+     - A marked disable while samples flow, ``COMMIT`` clears, no beat
+       follows, ``CSTATUS.ENABLED`` is 0. After the enable the first beat
+       has the next ``SEQ`` and ``DROP`` = 0
+   * - ``pending_write``
+     - Shadow writes and a write to the carrier's coefficient set are
+       refused while its commit is pending, a second ``COMMIT`` is accepted
+       and ignored, and a set that no carrier uses can be written
+   * - ``reconfig``
+     - Marked commits of ``STEP``, ``TLOOP`` and ``CLOOP`` on one carrier
+       while the others run. Every beat of every carrier matches
+   * - ``resync``
+     - One slot error, counted in ``SLOT_ERRORS`` and ``IRQ_STATUS``. Then
+       a slipped stream, a resync, ``STATUS.RESYNC`` while it runs,
+       alignment within ``N + 16`` reads and no slot error afterwards
+   * - ``reset_mid``
+     - Asynchronous reset between clock edges with a read in its access
+       phase and the stream running. The read completes in the first cycle
+       after reset, the next sample aligns the counter, and the registers
+       read their reset values. The scenario is then configured again
+   * - ``rand_init``
+     - ``random_qpsk`` with every register and memory at a random initial
+       value (``+verilator+rand+reset+2``)
+   * - ``apb_rules``
+     - Unmapped addresses, every partial ``pstrb``, read-only registers,
+       reserved bits of every writable register, the 24-cycle ``RING``
+       stall, coefficient sign extension, ``irq`` against ``IRQ_ENABLE``,
+       and a counter clear in each phase of a steady gap increment

@@ -264,6 +264,7 @@ int64_t agc_scale(int64_t sample, int64_t gain);
 int64_t farrow_sample(int64_t a, int64_t b, int64_t c, int64_t d, int64_t mu);
 void phase_sin_cos(uint32_t phase, int64_t* sine, int64_t* cosine);
 Scale estimate_scale(int64_t m2, int64_t m4, int floor_bits);
+void update_averages(DemapCarrier* demap, int64_t i, int64_t q, int shift);
 
 // commit bookkeeping of pzl_ctx
 enum Report {

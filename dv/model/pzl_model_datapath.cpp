@@ -384,7 +384,7 @@ Scale estimate_scale(int64_t m2, int64_t m4, int floor_bits) {
   int j = 13;
   while (j > 0 && (static_cast<Wide>(m2) << (2 * j)) >= (Wide{1} << 26)) --j;
   const int64_t m = static_cast<int64_t>((static_cast<Wide>(m2) << (2 * j)) >> 11);
-  const Wide x_wide = (static_cast<Wide>(m4) << (4 * j)) >> 3;
+  const Wide x_wide = (static_cast<Wide>(m4) << (4 * j)) >> 10;
   const int64_t x = x_wide > Wide{0x7FFFFFFF} ? 0x7FFFFFFF : static_cast<int64_t>(x_wide);
   const int64_t radicand = std::max<int64_t>(2 * m * m - x, 0);
   const int64_t signal = static_cast<int64_t>(isqrt(static_cast<uint64_t>(radicand)));
@@ -398,6 +398,15 @@ Scale estimate_scale(int64_t m2, int64_t m4, int floor_bits) {
   scale.exponent = j + e;
   scale.esn0 = std::min<int64_t>((signal * reciprocal) >> (23 - e), 65535);
   return scale;
+}
+
+void update_averages(DemapCarrier* demap, int64_t i, int64_t q, int shift) {
+  const int64_t p2 = std::min<int64_t>((i * i + q * q) >> 14, (1 << 17) - 1);
+  const int64_t p4 = p2 * p2;
+  const int weight = std::min(bit_length(static_cast<uint64_t>(demap->count)), shift);
+  demap->m2 += round_shift(256 * p2 - demap->m2, weight);
+  demap->m4 += round_shift(16 * p4 - demap->m4, weight);
+  demap->count = std::min<int64_t>(demap->count + 1, 32767);
 }
 
 int64_t llr_value(int64_t component, int64_t mantissa, int shift) {
@@ -430,12 +439,7 @@ void Model::demap_stage(Token token) {
   const bool use_estimate = count >= 64 && m2 >= 256 * m2_min;
 
   // estimator update
-  const int64_t p2 = std::min<int64_t>((token.i * token.i + token.q * token.q) >> 14, (1 << 17) - 1);
-  const int64_t p4 = (p2 * p2) >> 11;
-  const int weight = std::min(bit_length(static_cast<uint64_t>(count)), shift);
-  demap.m2 = m2 + floor_shift(256 * p2 - m2, weight);
-  demap.m4 = m4 + floor_shift(256 * p4 - m4, weight);
-  demap.count = std::min<int64_t>(count + 1, 32767);
+  update_averages(&demap, token.i, token.q, shift);
 
   // held scale
   if (token.first) {

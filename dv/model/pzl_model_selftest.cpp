@@ -149,22 +149,75 @@ void test_small_pieces() {
 void test_estimator() {
   bool close = true;
   std::string detail;
-  const double signal = 4096.0;
-  for (double snr_db : {0.0, 5.0, 10.0, 15.0}) {
-    const double noise = signal / std::pow(10.0, snr_db / 10.0);
-    const double mean_p2 = signal + noise;
-    const double mean_p4 = signal * signal + 4.0 * signal * noise + 2.0 * noise * noise;
-    const int64_t m2 = std::llround(256.0 * mean_p2);
-    const int64_t m4 = std::llround(256.0 * mean_p4 / 2048.0);
-    const pzl::Scale scale = pzl::estimate_scale(m2, m4, 8);
-    const double estimate = scale.esn0 / 256.0;
-    const double truth = signal / noise;
-    if (std::fabs(estimate / truth - 1.0) > 0.02) {
-      close = false;
-      detail += text("snr %.0f dB estimate %.3f truth %.3f ", snr_db, estimate, truth);
+  for (double signal : {4096.0, 256.0}) {
+    for (double snr_db : {0.0, 5.0, 10.0, 15.0}) {
+      const double noise = signal / std::pow(10.0, snr_db / 10.0);
+      const double mean_p2 = signal + noise;
+      const double mean_p4 = signal * signal + 4.0 * signal * noise + 2.0 * noise * noise;
+      const int64_t m2 = std::llround(256.0 * mean_p2);
+      const int64_t m4 = std::llround(16.0 * mean_p4);
+      const pzl::Scale scale = pzl::estimate_scale(m2, m4, 8);
+
+      // p2 is |z|^2 / 2^14, so A / N in input units is sqrt(2^14 signal) / (2^14 noise)
+      const double esn0 = scale.esn0 / 256.0;
+      const double gain = std::ldexp(static_cast<double>(scale.gain), static_cast<int>(scale.exponent) - 33);
+      const double truth = signal / noise;
+      const double gain_truth = std::sqrt(16384.0 * signal) / (16384.0 * noise);
+      if (std::fabs(esn0 / truth - 1.0) > 0.02 || std::fabs(gain / gain_truth - 1.0) > 0.02) {
+        close = false;
+        detail += text("p2 %.0f snr %.0f dB: ", signal, snr_db);
+        detail += text("esn0 %.3f truth %.3f gain ratio %.4f ", esn0, truth, gain / gain_truth);
+      }
     }
   }
-  check(close, "esn0 within 2 % of S/N for exact moments", detail);
+  check(close, "esn0 and A/N within 2 % for exact moments", detail);
+
+  const double default_gain = std::ldexp(163840.0, 6 - 33);
+  const double nominal = std::sqrt(16384.0 * 4096.0) / (16384.0 * 409.6);
+  check(std::fabs(default_gain / nominal - 1.0) < 1e-3, "default hold is A_NOM at 10 dB",
+        text("ratio %.5f", default_gain / nominal));
+}
+
+// averages against a floating-point rounding of every step
+
+void test_averages() {
+  std::mt19937_64 random(3);
+  std::uniform_int_distribution<int> amplitude(-32768, 32767);
+  std::uniform_int_distribution<int> scale_bits(0, 15);
+  bool exact = true;
+  std::string detail;
+  for (int shift = 0; shift <= 15 && exact; ++shift) {
+    pzl::DemapCarrier demap;
+    double m2 = 0.0;
+    double m4 = 0.0;
+    for (int n = 0; n < 3000; ++n) {
+      const int bits = scale_bits(random);
+      const int64_t i = amplitude(random) >> bits;
+      const int64_t q = amplitude(random) >> bits;
+      const double p2 = std::min(std::floor((double(i) * i + double(q) * q) / 16384.0), 131071.0);
+      int weight = 0;
+      while (weight < shift && (1 << weight) <= n) ++weight;
+      const double unit = std::ldexp(1.0, weight);
+      m2 += std::floor((256.0 * p2 - m2) / unit + (weight > 0 ? 0.5 : 0.0));
+      m4 += std::floor((16.0 * p2 * p2 - m4) / unit + (weight > 0 ? 0.5 : 0.0));
+
+      pzl::update_averages(&demap, i, q, shift);
+      if (demap.m2 != static_cast<int64_t>(m2) || demap.m4 != static_cast<int64_t>(m4) ||
+          demap.count != n + 1) {
+        exact = false;
+        detail = text("shift %.0f symbol %.0f", shift, n);
+        break;
+      }
+    }
+  }
+  check(exact, "averages follow the rounded steps and weights", detail);
+
+  pzl::DemapCarrier full;
+  full.count = 32767;
+  pzl::update_averages(&full, -32768, -32768, 8);
+  check(full.count == 32767 && full.m2 == 131071 && full.m4 == 1073725440,
+        "p2 clips at 2^17 - 1 and count saturates at 32767",
+        text("count %.0f M2 %.0f M4 %.0f", full.count, full.m2, full.m4));
 }
 
 // register file and access rules
@@ -436,6 +489,7 @@ int main() {
   test_sine();
   test_small_pieces();
   test_estimator();
+  test_averages();
   test_registers();
   test_commit();
   test_input();
