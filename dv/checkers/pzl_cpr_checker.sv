@@ -19,8 +19,8 @@ module pzl_cpr_checker #(
     input logic valid_s0,
     input logic [$clog2(NUM_CARRIERS)-1:0] slot_s0,
     input logic apply_s0,
-    input logic write_s11,
-    input logic [$clog2(NUM_CARRIERS)-1:0] slot_s11
+    input logic write_s14,
+    input logic [$clog2(NUM_CARRIERS)-1:0] slot_s14
 );
 
   `include "pzl_defs.vh"
@@ -47,7 +47,7 @@ module pzl_cpr_checker #(
         end else if (since_read[carrier] != SPACING_W'(SPACING)) begin
           since_read[carrier] <= since_read[carrier] + 1'b1;
         end
-        if (write_s11 && slot_s11 == SLOT_W'(carrier)) begin
+        if (write_s14 && slot_s14 == SLOT_W'(carrier)) begin
           since_write[carrier] <= SPACING_W'(1);
         end else if (since_write[carrier] != SPACING_W'(SPACING)) begin
           since_write[carrier] <= since_write[carrier] + 1'b1;
@@ -64,8 +64,8 @@ module pzl_cpr_checker #(
 
   pzl_cpr_write_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
-    write_s11 |-> since_write[slot_s11] == SPACING_W'(SPACING))
-  else $error("pzl_cpr: carrier %0d written again after %0d cycles", slot_s11, since_write[slot_s11]);
+    write_s14 |-> since_write[slot_s14] == SPACING_W'(SPACING))
+  else $error("pzl_cpr: carrier %0d written again after %0d cycles", slot_s14, since_write[slot_s14]);
 
   // fixed latency
   pzl_cpr_latency :
@@ -86,9 +86,26 @@ module pzl_cpr_checker #(
     cpr_applied_valid == (valid_s0 && apply_s0) && (!cpr_applied_valid || cpr_applied_slot == slot_s0))
   else $error("pzl_cpr: apply report does not match the loaded token");
 
-  pzl_cpr_not_acquiring :
-  assert property (@(posedge clk) disable iff (!rst_n) cpr_acquiring == '0)
-  else $error("pzl_cpr: acquisition flag set without an acquisition state machine");
+  // the state is written a fixed time after its read, within the spacing of a carrier's tokens
+  pzl_cpr_write_timing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_s14 == $past(valid_s0, PZL_CPR_WRITE_STAGE)
+    && (!write_s14 || slot_s14 == $past(slot_s0, PZL_CPR_WRITE_STAGE)))
+  else $error("pzl_cpr: write of slot %0d not %0d cycles after its read", slot_s14, PZL_CPR_WRITE_STAGE);
+
+  initial begin
+    if (PZL_CPR_WRITE_STAGE + 1 > SPACING - 1) begin
+      $error("pzl_cpr: loop of %0d cycles does not close within %0d", PZL_CPR_WRITE_STAGE + 1, SPACING - 1);
+    end
+  end
+
+  // acquisition flag moves only with a write of its carrier
+  for (genvar index = 0; index < NUM_CARRIERS; index++) begin : g_acquiring
+    pzl_cpr_acquiring_written :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $changed(cpr_acquiring[index]) |-> $past(write_s14 && slot_s14 == SLOT_W'(index)))
+    else $error("pzl_cpr: acquisition flag of carrier %0d changed without a write", index);
+  end
 
 endmodule
 
@@ -113,6 +130,6 @@ bind pzl_cpr pzl_cpr_checker #(
     .valid_s0         (valid_s0),
     .slot_s0          (slot_s0),
     .apply_s0         (apply_s0),
-    .write_s11        (write_s11),
-    .slot_s11         (slot_s11)
+    .write_s14        (write_s14),
+    .slot_s14         (slot_s14)
 );

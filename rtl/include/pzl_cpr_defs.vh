@@ -4,10 +4,12 @@
 localparam PZL_CPR_PHASE_W  = 32;
 localparam PZL_CPR_FREQ_W   = 32;
 localparam PZL_CPR_METRIC_W = 18;
+localparam PZL_CPR_COUNT_W  = 16;
 
 // active copy, packed gain and acquisition fields
-localparam PZL_CPR_GAIN_W  = 2 * (PZL_GAIN_MANT_W + PZL_GAIN_SHIFT_W);
-localparam PZL_CPR_CACQ_W  = 21;
+localparam PZL_CPR_GAIN_W     = 2 * (PZL_GAIN_MANT_W + PZL_GAIN_SHIFT_W);
+localparam PZL_CPR_INTERVAL_W = 4;
+localparam PZL_CPR_CACQ_W     = PZL_GAIN_MANT_W + PZL_GAIN_SHIFT_W + 2 * PZL_CPR_INTERVAL_W;
 
 // derotator
 localparam PZL_CPR_INDEX_MSB   = PZL_CPR_PHASE_W - 3;
@@ -16,24 +18,49 @@ localparam PZL_CPR_PROD_W      = PZL_DATA_W + PZL_CPR_TRIG_W;
 localparam PZL_CPR_ROUND_SHIFT = 15;
 localparam PZL_CPR_HALF_W      = PZL_CPR_PROD_W - PZL_CPR_ROUND_SHIFT + 2;
 
-// phase detector and loop filter
-localparam PZL_CPR_ABS_W       = PZL_DATA_W + 1;
-localparam PZL_CPR_ERR_W       = PZL_DATA_W + 2;
-localparam PZL_CPR_GAIN_OFFSET = 8;
-localparam PZL_CPR_TERM_W      = PZL_CPR_ERR_W + PZL_GAIN_MANT_W;
-localparam PZL_CPR_WIDE_W      = PZL_CPR_TERM_W + PZL_CPR_GAIN_OFFSET;
+// decisions: sector constants k of 256 m >= k M, point magnitudes in Q2.14
+localparam PZL_CPR_ABS_W         = PZL_DATA_W + 1;
+localparam PZL_CPR_SECTOR_SHIFT  = 8;
+localparam PZL_CPR_SECTOR_W      = PZL_CPR_ABS_W + PZL_CPR_SECTOR_SHIFT;
+localparam PZL_CPR_SECTOR_34     = 34;
+localparam PZL_CPR_SECTOR_51     = 51;
+localparam PZL_CPR_SECTOR_106    = 106;
+localparam PZL_CPR_SECTOR_148    = 148;
+localparam PZL_CPR_SECTOR_171    = 171;
+localparam PZL_CPR_SECTOR_196    = 196;
+localparam PZL_CPR_POINT_SHIFT   = 14;
+localparam PZL_CPR_POINT_ONE     = 16384;
+localparam PZL_CPR_POINT_COS45   = 11585;
+localparam PZL_CPR_POINT_COS15   = 15826;
+localparam PZL_CPR_POINT_SIN15   = 4240;
+localparam PZL_CPR_POWER_W       = 2 * PZL_DATA_W;
+localparam [PZL_CPR_POWER_W-1:0] PZL_CPR_RING_THRESHOLD = 32'd37748736;
 
-// lock detector: vote window 128 min >= 53 max, metric one is 2^16
-localparam PZL_CPR_WINDOW_MAX_MULT = 53;
-localparam PZL_CPR_WINDOW_MIN_SHIFT = 7;
-localparam PZL_CPR_WINDOW_W    = PZL_CPR_ABS_W + PZL_CPR_WINDOW_MIN_SHIFT;
+// stripped symbol, phase and frequency detectors, loop filter
+localparam PZL_CPR_POINT_PROD_W = PZL_CPR_ABS_W + PZL_CPR_POINT_SHIFT + 1;
+localparam PZL_CPR_STRIP_W      = 32;
+localparam PZL_CPR_ERR_W        = PZL_CPR_STRIP_W - PZL_CPR_POINT_SHIFT;
+localparam PZL_CPR_GAIN_OFFSET  = 8;
+localparam PZL_CPR_TERM_W       = PZL_CPR_ERR_W + PZL_GAIN_MANT_W;
+localparam PZL_CPR_WIDE_W       = PZL_CPR_TERM_W + PZL_CPR_GAIN_OFFSET;
+localparam PZL_CPR_FD_PROD_W    = 2 * PZL_CPR_ERR_W;
+localparam PZL_CPR_FD_SHIFT     = 16;
+localparam PZL_CPR_FD_DIFF_W    = PZL_CPR_FD_PROD_W - PZL_CPR_FD_SHIFT + 1;
+localparam PZL_CPR_FD_W         = 18;
+localparam PZL_CPR_FLL_OFFSET   = 12;
+localparam PZL_CPR_FLL_TERM_W   = PZL_CPR_FD_W + PZL_GAIN_MANT_W;
+localparam PZL_CPR_FLL_WIDE_W   = PZL_CPR_FLL_TERM_W + PZL_CPR_FLL_OFFSET;
+
+// lock detector: metric one is 2^16
 localparam PZL_CPR_METRIC_ONE  = 65536;
 localparam PZL_CPR_LOCK_SHIFT  = 8;
 localparam PZL_LOCK_FIELD_W    = 8;
 localparam PZL_LOCK_AVG_W      = 4;
 localparam PZL_LOCK_CFG_W      = PZL_LOCK_AVG_LSB + PZL_LOCK_AVG_W;
 
-// pipeline: state read in s0, written at the end of s11, token out in s12
-localparam PZL_CPR_WRITE_STAGE = 11;
-localparam PZL_CPR_OUT_STAGE   = 12;
-localparam PZL_CPR_LAT         = PZL_CPR_OUT_STAGE + 1;
+// pipeline: state read in s0, written at the end of s14, token out in s12
+localparam PZL_CPR_DECIDE_STAGE = 9;
+localparam PZL_CPR_LOCK_STAGE   = 11;
+localparam PZL_CPR_WRITE_STAGE  = 14;
+localparam PZL_CPR_OUT_STAGE    = 12;
+localparam PZL_CPR_LAT          = PZL_CPR_OUT_STAGE + 1;

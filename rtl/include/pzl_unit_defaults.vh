@@ -10,7 +10,7 @@ localparam [31:0] PZL_RHO_MIN_RESET   = 32'h0000_0400;
 
 // carrier loop
 localparam [31:0] PZL_CLOOP_RESET     = 32'h0DA8_06C4;
-localparam [31:0] PZL_CACQ_RESET      = 32'h0088_0A80;
+localparam [31:0] PZL_CACQ_RESET      = 32'h0088_0880;
 localparam [31:0] PZL_CLOCK_RESET     = 32'h0008_3050;
 
 // demapper

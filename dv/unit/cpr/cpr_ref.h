@@ -1,6 +1,7 @@
 #ifndef CPR_REF_H
 #define CPR_REF_H
 
+#include <algorithm>
 #include <cmath>
 #include <cstdint>
 #include <vector>
@@ -17,8 +18,13 @@ class CprRef {
   struct Carrier {
     uint32_t phase = 0;
     uint32_t freq = 0;
-    int32_t metric = 0;
+    int64_t metric = 0;
     bool lock = false;
+    bool acq = false;
+    int64_t count = 0;
+    int64_t prev_i = 0;
+    int64_t prev_q = 0;
+    int64_t fd = 0;
     uint32_t mod = 1;
     uint32_t cloop = 0;
     uint32_t cacq = 0;
@@ -42,19 +48,40 @@ class CprRef {
 
   const Carrier& carrier(int slot) const { return carriers_[slot]; }
 
-  static int16_t sat16(int64_t value) {
-    if (value > 32767) return 32767;
-    if (value < -32768) return -32768;
-    return static_cast<int16_t>(value);
+  static int64_t sat(int64_t value, int width) {
+    const int64_t high = (int64_t{1} << (width - 1)) - 1;
+    const int64_t low = -(int64_t{1} << (width - 1));
+    return std::min(std::max(value, low), high);
+  }
+
+  // arithmetic shift right, rounding towards minus infinity
+  static int64_t floor_shift(int64_t value, int shift) {
+    if (shift >= 63) return value < 0 ? -1 : 0;
+    return value >> shift;
+  }
+
+  static uint32_t wrap32(int64_t value) { return static_cast<uint32_t>(static_cast<uint64_t>(value)); }
+
+  static uint32_t loop_term(int64_t error, int64_t mantissa, int shift, int offset) {
+    return wrap32(floor_shift(error * mantissa * (int64_t{1} << offset), shift));
   }
 
   Output process(int slot, int16_t x_i, int16_t x_q, bool first, uint32_t clock_reg) {
     Carrier& state = carriers_[slot];
+    const uint32_t fll_mant = state.cacq & 0xFF;
+    const int fll_shift = (state.cacq >> 8) & 0x1F;
+    const int dwell = (state.cacq >> 16) & 0xF;
+    const int loss = (state.cacq >> 20) & 0xF;
     if (first) {
       state.phase = 0;
       state.freq = 0;
       state.metric = 0;
       state.lock = false;
+      state.acq = true;
+      state.count = 0;
+      state.prev_i = 0;
+      state.prev_q = 0;
+      state.fd = 0;
     }
 
     // derotation
@@ -72,43 +99,119 @@ class CprRef {
     int64_t sum_i = x_i * cosine + x_q * sine;
     int64_t sum_q = x_q * cosine - x_i * sine;
     Output out;
-    out.z_i = sat16((sum_i + 16384) >> 15);
-    out.z_q = sat16((sum_q + 16384) >> 15);
+    out.z_i = static_cast<int16_t>(sat(floor_shift(sum_i + 16384, 15), 16));
+    out.z_q = static_cast<int16_t>(sat(floor_shift(sum_q + 16384, 15), 16));
 
-    // detector
-    int64_t sign_i = out.z_i < 0 ? -1 : 1;
-    int64_t sign_q = out.z_q < 0 ? -1 : 1;
-    int64_t error = 0;
-    if (state.mod == 1) {
-      error = out.z_q * sign_i - out.z_i * sign_q;
-    } else if (state.mod == 0) {
-      error = out.z_q * sign_i;
+    // folded symbol and sector tests
+    const int64_t sign_i = out.z_i < 0 ? -1 : 1;
+    const int64_t sign_q = out.z_q < 0 ? -1 : 1;
+    const int64_t abs_i = std::abs(static_cast<int64_t>(out.z_i));
+    const int64_t abs_q = std::abs(static_cast<int64_t>(out.z_q));
+    const int64_t high = std::max(abs_i, abs_q);
+    const int64_t low = std::min(abs_i, abs_q);
+    const bool i_dominant = abs_i >= abs_q;
+    auto sector = [&](int64_t k) { return 256 * low >= k * high; };
+    const int64_t power = static_cast<int64_t>(out.z_i) * out.z_i + static_cast<int64_t>(out.z_q) * out.z_q;
+    const bool outer = power >= 37748736;
+
+    // decision magnitudes and vote
+    int64_t c = 0;
+    int64_t s = 0;
+    bool vote = false;
+    bool detect = true;
+    switch (state.mod) {
+      case 0:
+        c = 16384;
+        s = 0;
+        vote = i_dominant;
+        break;
+      case 1:
+        c = 16384;
+        s = 16384;
+        vote = sector(106);
+        break;
+      case 2:
+        if (sector(106)) {
+          c = 11585;
+          s = 11585;
+        } else if (i_dominant) {
+          c = 16384;
+        } else {
+          s = 16384;
+        }
+        vote = !sector(51) || sector(171);
+        break;
+      default:
+        if (!outer) {
+          c = 11585;
+          s = 11585;
+          vote = sector(106);
+          detect = false;
+        } else {
+          if (sector(148)) {
+            c = 11585;
+            s = 11585;
+          } else if (i_dominant) {
+            c = 15826;
+            s = 4240;
+          } else {
+            c = 4240;
+            s = 15826;
+          }
+          vote = (sector(34) && !sector(106)) || sector(196);
+        }
+        break;
     }
+
+    // stripped symbol and phase error
+    const int64_t y_i = floor_shift(abs_i * c + abs_q * s, 14);
+    const int64_t y_q = floor_shift(sign_i * sign_q * (abs_q * c - abs_i * s), 14);
+    const int64_t error = detect ? y_q : 0;
+
+    // frequency detector, used by the next symbol
+    const int64_t fd_next =
+        sat(floor_shift(y_q * state.prev_i, 16) - floor_shift(y_i * state.prev_q, 16), 18);
+    const uint32_t term_f = state.acq ? loop_term(state.fd, fll_mant, fll_shift, 12) : 0;
 
     // loop filter
     int64_t kp_mant = state.cloop & 0xFF;
     int kp_shift = (state.cloop >> 8) & 0x1F;
     int64_t ki_mant = (state.cloop >> 16) & 0xFF;
     int ki_shift = (state.cloop >> 24) & 0x1F;
-    uint32_t term_p = static_cast<uint32_t>((error * kp_mant * 256) >> kp_shift);
-    uint32_t term_i = static_cast<uint32_t>((error * ki_mant * 256) >> ki_shift);
-    state.freq += term_i;
+    uint32_t term_p = loop_term(error, kp_mant, kp_shift, 8);
+    uint32_t term_i = loop_term(error, ki_mant, ki_shift, 8);
+    state.freq += term_f + term_i;
     state.phase += term_p + state.freq;
 
     // lock
-    int64_t abs_i = std::abs(static_cast<int64_t>(out.z_i));
-    int64_t abs_q = std::abs(static_cast<int64_t>(out.z_q));
-    bool vote = false;
-    if (state.mod == 1) {
-      vote = 128 * std::min(abs_i, abs_q) >= 53 * std::max(abs_i, abs_q);
-    } else if (state.mod == 0) {
-      vote = abs_i >= abs_q;
-    }
     int average = (clock_reg >> 16) & 0xF;
-    int32_t on_level = static_cast<int32_t>(clock_reg & 0xFF) * 256;
-    int32_t off_level = static_cast<int32_t>((clock_reg >> 8) & 0xFF) * 256;
-    state.metric = state.metric - (state.metric >> average) + ((vote ? 65536 : -65536) >> average);
+    int64_t on_level = static_cast<int64_t>(clock_reg & 0xFF) * 256;
+    int64_t off_level = static_cast<int64_t>((clock_reg >> 8) & 0xFF) * 256;
+    state.metric = state.metric - floor_shift(state.metric, average) +
+                   floor_shift(vote ? 65536 : -65536, average);
     state.lock = state.lock ? state.metric >= off_level : state.metric >= on_level;
+
+    // acquisition
+    if (fll_mant == 0) {
+      state.acq = false;
+      state.count = 0;
+    } else if (state.acq) {
+      state.count = state.lock ? state.count + 1 : 0;
+      if (state.count == (int64_t{1} << dwell)) {
+        state.acq = false;
+        state.count = 0;
+      }
+    } else {
+      state.count = state.lock ? 0 : state.count + 1;
+      if (state.count == (int64_t{1} << loss)) {
+        state.acq = true;
+        state.count = 0;
+      }
+    }
+
+    state.prev_i = y_i;
+    state.prev_q = y_q;
+    state.fd = fd_next;
     out.clock = state.lock;
     return out;
   }

@@ -16,9 +16,11 @@ constexpr int kCarriers = 8;
 constexpr int kLatency = 13;
 constexpr int kSpacing = 2 * kCarriers;
 constexpr uint32_t kCloopReset = 0x0DA806C4;
-constexpr uint32_t kCacqReset = 0x00880A80;
+constexpr uint32_t kCacqReset = 0x00880880;
+constexpr uint32_t kCacqBypass = 0x00880800;
 constexpr uint32_t kClockReset = 0x00083050;
 constexpr double kNominal = 8192.0;
+constexpr uint64_t kReadbackDelay = 3;
 
 struct Expected {
   uint64_t due;
@@ -29,6 +31,7 @@ struct Expected {
   CprRef::Output out;
   uint32_t freq;
   bool lock;
+  bool acq;
 };
 
 struct Signal {
@@ -107,13 +110,27 @@ class Bench {
       *x_q = static_cast<int16_t>(rng_() & 0xFFFF);
       return;
     }
-    int order = signal.mod == 0 ? 2 : (signal.mod == 1 ? 4 : 8);
+    int order = signal.mod == 0 ? 2 : (signal.mod == 1 ? 4 : (signal.mod == 2 ? 8 : 16));
     double offset = signal.mod == 1 ? M_PI / 4 : 0.0;
     int point = static_cast<int>(rng_() % order);
-    double angle = offset + 2.0 * M_PI * point / order + signal.phase;
+    double radius = 1.0;
+    double angle = offset + 2.0 * M_PI * point / order;
+    if (signal.mod == 3) {
+      // 4+12 APSK at unit energy, ring ratio 2.85
+      const double ratio = 2.85;
+      const double inner = 2.0 / std::sqrt(1.0 + 3.0 * ratio * ratio);
+      if (point < 4) {
+        radius = inner;
+        angle = M_PI / 4 + M_PI / 2 * point;
+      } else {
+        radius = inner * ratio;
+        angle = M_PI / 12 + M_PI / 6 * (point - 4);
+      }
+    }
+    angle += signal.phase;
     std::normal_distribution<double> gauss(0.0, signal.noise);
-    *x_i = quantize(signal.amplitude * std::cos(angle) + gauss(rng_));
-    *x_q = quantize(signal.amplitude * std::sin(angle) + gauss(rng_));
+    *x_i = quantize(signal.amplitude * radius * std::cos(angle) + gauss(rng_));
+    *x_q = quantize(signal.amplitude * radius * std::sin(angle) + gauss(rng_));
     signal.phase += 2.0 * M_PI * signal.freq;
   }
 
@@ -158,6 +175,7 @@ class Bench {
       top_->ted_q = static_cast<uint16_t>(x_q);
       top_->ted_tlock = rng_() & 1;
       last_token_[slot] = static_cast<int64_t>(cycle_);
+      ++symbols_[slot];
     }
     for (int shadow_slot = 0; shadow_slot < kCarriers; ++shadow_slot) {
       top_->ctx_shadow_cfg[shadow_slot] = shadow_cfg_[shadow_slot];
@@ -180,6 +198,7 @@ class Bench {
       expected.out = ref_.process(pending_slot_, pending_i_, pending_q_, pending_first_, pending_clock_);
       expected.freq = ref_.carrier(pending_slot_).freq;
       expected.lock = ref_.carrier(pending_slot_).lock;
+      expected.acq = ref_.carrier(pending_slot_).acq;
       queue_.push_back(expected);
       if (!top_->cpr_applied_valid != !pending_apply_ || (pending_apply_ && top_->cpr_applied_slot != pending_slot_)) {
         fail("apply report");
@@ -204,6 +223,7 @@ class Bench {
   }
 
   void check_output() {
+    check_readback();
     if (!queue_.empty() && queue_.front().due == cycle_) {
       Expected expected = queue_.front();
       queue_.pop_front();
@@ -219,15 +239,25 @@ class Bench {
         fail("derotated symbol");
       }
       if (top_->cpr_clock != expected.out.clock) fail("carrier lock on the token");
-      if (top_->cpr_freq[expected.slot] != expected.freq) {
-        std::printf("slot %d freq 0x%08x expected 0x%08x\n", expected.slot, top_->cpr_freq[expected.slot], expected.freq);
-        fail("frequency readback");
-      }
-      if (((top_->cpr_lock >> expected.slot) & 1) != expected.lock) fail("lock readback");
-      if (top_->cpr_acquiring != 0) fail("acquiring readback");
+      readback_.push_back(expected);
+      readback_.back().due = cycle_ + kReadbackDelay;
     } else if (top_->cpr_valid) {
       fail("unexpected token");
     }
+  }
+
+  // the readback flops are written two cycles after the token leaves
+  void check_readback() {
+    if (readback_.empty() || readback_.front().due != cycle_) return;
+    Expected expected = readback_.front();
+    readback_.pop_front();
+    if (top_->cpr_freq[expected.slot] != expected.freq) {
+      std::printf("slot %d freq 0x%08x expected 0x%08x\n", expected.slot, top_->cpr_freq[expected.slot], expected.freq);
+      fail("frequency readback");
+    }
+    if (((top_->cpr_lock >> expected.slot) & 1) != expected.lock) fail("lock readback");
+    if (((top_->cpr_acquiring >> expected.slot) & 1) != expected.acq) fail("acquiring readback");
+    if (expected.acq) ++acquiring_symbols_;
   }
 
   void randomize_shadow(int slot) {
@@ -257,9 +287,10 @@ class Bench {
     needs_first_[slot] = true;
   }
 
-  void set_shadow(int slot, uint32_t cfg, uint32_t cloop) {
+  void set_shadow(int slot, uint32_t cfg, uint32_t cloop, uint32_t cacq) {
     shadow_cfg_[slot] = cfg;
     shadow_cloop_[slot] = cloop;
+    shadow_cacq_[slot] = cacq;
     top_->ctx_direct_apply = 0;
   }
 
@@ -284,6 +315,9 @@ class Bench {
   uint32_t freq_readback(int slot) { return top_->cpr_freq[slot]; }
   bool lock_readback(int slot) { return (top_->cpr_lock >> slot) & 1; }
   uint64_t checked() const { return checked_; }
+  uint64_t symbols(int slot) const { return symbols_[slot]; }
+  uint64_t acquiring_symbols() const { return acquiring_symbols_; }
+  bool acquiring_readback(int slot) { return (top_->cpr_acquiring >> slot) & 1; }
   uint64_t cycle() const { return cycle_; }
   Signal& signal(int slot) { return signals_[slot]; }
 
@@ -303,6 +337,9 @@ class Bench {
   bool needs_first_[kCarriers] = {};
   Signal signals_[kCarriers];
   std::deque<Expected> queue_;
+  std::deque<Expected> readback_;
+  uint64_t acquiring_symbols_ = 0;
+  uint64_t symbols_[kCarriers] = {};
   bool pending_valid_ = false;
   int pending_slot_ = 0;
   bool pending_first_ = false;
@@ -313,7 +350,7 @@ class Bench {
   uint32_t pending_clock_ = 0;
 };
 
-// QPSK and BPSK carriers with frequency offsets must lock and track
+// QPSK and BPSK carriers with the frequency detector bypassed must lock, track and never acquire
 int run_tracking(uint32_t seed) {
   Bench bench(seed);
   const double offsets[kCarriers] = {0.0, 1.0e-3, -1.5e-3, 2.5e-3, -0.5e-3, 1.2e-3, 0.3e-3, -2.0e-3};
@@ -323,7 +360,7 @@ int run_tracking(uint32_t seed) {
     signal.freq = offsets[slot];
     signal.phase = 0.7 * slot;
     signal.noise = kNominal * std::pow(10.0, -15.0 / 20.0) / std::sqrt(2.0);
-    bench.set_shadow(slot, 0x01u | (static_cast<uint32_t>(signal.mod) << 1), kCloopReset);
+    bench.set_shadow(slot, 0x01u | (static_cast<uint32_t>(signal.mod) << 1), kCloopReset, kCacqBypass);
     bench.enable(slot, signal);
   }
   bench.direct_apply_all();
@@ -337,6 +374,102 @@ int run_tracking(uint32_t seed) {
     if (!locked || std::fabs(estimate - offsets[slot]) > 1.0e-4) ++failures;
   }
   std::printf("tracking: %llu tokens checked against the reference\n", static_cast<unsigned long long>(bench.checked()));
+  if (bench.acquiring_symbols() != 0) {
+    std::printf("tracking: acquisition flag set with FLL_MANT = 0\n");
+    ++failures;
+  }
+  return failures;
+}
+
+double noise_for(double esn0_db) { return kNominal / std::sqrt(2.0 * std::pow(10.0, esn0_db / 10.0)); }
+
+double freq_of(uint32_t value) { return static_cast<int32_t>(value) / 4294967296.0; }
+
+// interleaved carriers of every modulation start in acquisition and must hand over locked
+int run_acquisition(uint32_t seed, uint64_t cycles) {
+  Bench bench(seed);
+  struct Case {
+    int mod;
+    double offset;
+    double esn0;
+  };
+  const Case cases[kCarriers] = {{0, 1.0e-2, 8.0},  {1, -1.0e-2, 10.0}, {1, 7.0e-3, 8.0},   {2, 1.0e-2, 15.0},
+                                 {2, -6.0e-3, 15.0}, {3, 5.0e-3, 18.0},  {3, -1.0e-2, 18.0}, {0, -6.0e-3, 6.0}};
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    Signal signal;
+    signal.mod = cases[slot].mod;
+    signal.freq = cases[slot].offset;
+    signal.phase = 0.9 * slot;
+    signal.noise = noise_for(cases[slot].esn0);
+    bench.set_shadow(slot, 0x01u | (static_cast<uint32_t>(signal.mod) << 1), kCloopReset, kCacqReset);
+    bench.enable(slot, signal);
+  }
+  bench.direct_apply_all();
+  int64_t handover[kCarriers];
+  for (int slot = 0; slot < kCarriers; ++slot) handover[slot] = -1;
+  for (uint64_t cycle = 0; cycle < cycles; ++cycle) {
+    bench.step(false);
+    for (int slot = 0; slot < kCarriers; ++slot) {
+      bool acquiring = bench.acquiring_readback(slot);
+      if (!acquiring && handover[slot] < 0 && bench.symbols(slot) > 4) handover[slot] = bench.symbols(slot);
+      if (acquiring) handover[slot] = -1;
+    }
+  }
+  bench.drain();
+  int failures = 0;
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    double estimate = freq_of(bench.freq_readback(slot));
+    bool locked = bench.lock_readback(slot);
+    bool acquiring = bench.acquiring_readback(slot);
+    bool pass = locked && !acquiring && std::fabs(estimate - cases[slot].offset) < 1.0e-4;
+    std::printf("acquisition slot %d mod %d offset %+.4f Es/N0 %4.1f dB: estimate %+.6f lock %d acquiring %d, "
+                "in tracking since symbol %lld of %llu %s\n",
+                slot, cases[slot].mod, cases[slot].offset, cases[slot].esn0, estimate, locked, acquiring,
+                static_cast<long long>(handover[slot]), static_cast<unsigned long long>(bench.symbols(slot)),
+                pass ? "" : "FAIL");
+    if (!pass) ++failures;
+  }
+  std::printf("acquisition: %llu tokens checked against the reference\n",
+              static_cast<unsigned long long>(bench.checked()));
+  return failures;
+}
+
+// lock lost on a dead input returns the carrier to acquisition, and it reacquires a new offset
+int run_loss(uint32_t seed) {
+  Bench bench(seed);
+  const uint32_t cacq = 0x00660880;
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    Signal signal;
+    signal.mod = slot % 4;
+    signal.freq = (slot % 2 ? -1.0 : 1.0) * 2.0e-3;
+    signal.noise = noise_for(signal.mod < 2 ? 10.0 : 18.0);
+    bench.set_shadow(slot, 0x01u | (static_cast<uint32_t>(signal.mod) << 1), kCloopReset, cacq);
+    bench.enable(slot, signal);
+  }
+  bench.direct_apply_all();
+  int failures = 0;
+  auto phase_check = [&](const char* name, bool want_acquiring, bool want_lock) {
+    for (int slot = 0; slot < kCarriers; ++slot) {
+      bool acquiring = bench.acquiring_readback(slot);
+      bool locked = bench.lock_readback(slot);
+      std::printf("loss %s slot %d: acquiring %d lock %d freq %+.6f target %+.6f\n", name, slot, acquiring, locked,
+                  freq_of(bench.freq_readback(slot)), bench.signal(slot).freq);
+      if (acquiring != want_acquiring || locked != want_lock) ++failures;
+      if (!want_acquiring && std::fabs(freq_of(bench.freq_readback(slot)) - bench.signal(slot).freq) > 1.0e-4) ++failures;
+    }
+  };
+  for (int cycle = 0; cycle < 800000; ++cycle) bench.step(false);
+  phase_check("locked", false, true);
+  for (int slot = 0; slot < kCarriers; ++slot) bench.signal(slot).raw = true;
+  for (int cycle = 0; cycle < 40000; ++cycle) bench.step(false);
+  phase_check("dead", true, false);
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    bench.signal(slot).raw = false;
+    bench.signal(slot).freq = (slot % 2 ? 1.0 : -1.0) * 4.0e-3;
+  }
+  for (int cycle = 0; cycle < 1600000; ++cycle) bench.step(false);
+  phase_check("relocked", false, true);
+  std::printf("loss: %llu tokens checked against the reference\n", static_cast<unsigned long long>(bench.checked()));
   return failures;
 }
 
@@ -363,11 +496,15 @@ int run_random(uint32_t seed) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+  uint64_t acquisition_cycles = 2500000;
+  if (argc > 1 && argv[1][0] != '+') acquisition_cycles = std::strtoull(argv[1], nullptr, 0);
   int failures = run_tracking(1);
+  failures += run_acquisition(4, acquisition_cycles);
+  failures += run_loss(5);
   failures += run_random(2);
   failures += run_random(3);
   if (failures != 0) {
-    std::printf("FAIL: %d carriers did not track\n", failures);
+    std::printf("FAIL: %d carrier checks failed\n", failures);
     return 1;
   }
   std::printf("PASS unit-cpr\n");

@@ -1,4 +1,4 @@
-CPR_TEST_DIR := build/unit-cpr
+CPR_TEST_DIR ?= build/unit-cpr
 CPR_TEST_CARRIERS := 8
 
 CPR_TEST_SOURCES := \
