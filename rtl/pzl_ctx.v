@@ -106,9 +106,6 @@ module pzl_ctx #(
 
   localparam SLOT_W = $clog2(NUM_CARRIERS);
 
-  // ring-ratio constants are not computed yet
-  assign ctx_shadow_apsk = {(PZL_CTX_APSK_W*NUM_CARRIERS){1'b0}};
-
   wire                        ctx_commit_write;
   wire [NUM_CARRIERS-1:0]     ctx_commit_data;
   wire [NUM_CARRIERS-1:0]     ctx_carrier_idle;
@@ -128,6 +125,10 @@ module pzl_ctx #(
   wire [SLOT_W-1:0]           ctx_drop_slot;
   wire                        ctx_fifo_applied_valid;
   wire [SLOT_W-1:0]           ctx_fifo_applied_slot;
+  wire                        ctx_ring_request;
+  wire [PZL_RING_W-1:0]       ctx_ring_gamma;
+  wire                        ctx_ring_done;
+  wire [PZL_CTX_APSK_W-1:0]   ctx_ring_apsk;
 
   pzl_ctx_apb #(
       .NUM_CARRIERS(NUM_CARRIERS)
@@ -150,6 +151,11 @@ module pzl_ctx #(
       .ctx_shadow_cloop     (ctx_shadow_cloop),
       .ctx_shadow_cacq      (ctx_shadow_cacq),
       .ctx_shadow_ring      (ctx_shadow_ring),
+      .ctx_shadow_apsk      (ctx_shadow_apsk),
+      .ctx_ring_request     (ctx_ring_request),
+      .ctx_ring_gamma       (ctx_ring_gamma),
+      .ctx_ring_done        (ctx_ring_done),
+      .ctx_ring_apsk        (ctx_ring_apsk),
       .ctx_agc              (ctx_agc),
       .ctx_llr_scale        (ctx_llr_scale),
       .ctx_tlock            (ctx_tlock),
@@ -190,6 +196,15 @@ module pzl_ctx #(
       .cpr_acquiring        (cpr_acquiring),
       .cpr_freq             (cpr_freq),
       .dmp_esn0             (dmp_esn0)
+  );
+
+  pzl_ctx_ring u_ring (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ring_request(ctx_ring_request),
+      .ring_gamma  (ctx_ring_gamma),
+      .ring_done   (ctx_ring_done),
+      .ring_apsk   (ctx_ring_apsk)
   );
 
   pzl_ctx_commit #(

@@ -26,6 +26,7 @@ module pzl_ctx_apb #(
     output wire [32*NUM_CARRIERS-1:0]  ctx_shadow_cloop,
     output wire [32*NUM_CARRIERS-1:0]  ctx_shadow_cacq,
     output wire [11*NUM_CARRIERS-1:0]  ctx_shadow_ring,
+    output wire [48*NUM_CARRIERS-1:0]  ctx_shadow_apsk,
     output reg  [31:0]                 ctx_agc,
     output reg  [31:0]                 ctx_llr_scale,
     output reg  [31:0]                 ctx_tlock,
@@ -33,6 +34,12 @@ module pzl_ctx_apb #(
     output reg  [31:0]                 ctx_rho_min,
     output reg  [31:0]                 ctx_est,
     output reg                         ctx_resync,
+
+    // ring-ratio unit
+    output wire                        ctx_ring_request,
+    output wire [10:0]                 ctx_ring_gamma,
+    input  wire                        ctx_ring_done,
+    input  wire [47:0]                 ctx_ring_apsk,
 
     // coefficient memory
     output wire                        ctx_coef_wr_valid,
@@ -91,7 +98,6 @@ module pzl_ctx_apb #(
   wire        write_access;
   wire [15:0] word_address;
 
-  assign pready       = rst_n;
   assign access       = psel && penable && pready;
   assign write_access = access && pwrite;
   assign word_address = {paddr[15:2], 2'b00};
@@ -226,6 +232,11 @@ module pzl_ctx_apb #(
   assign pslverr  = access && error;
   assign write_ok = write_access && !error;
 
+  // ring-ratio stall, for accepted RING writes only
+  assign ctx_ring_request = psel && penable && pwrite && is_carrier && is_ring && !error;
+  assign ctx_ring_gamma   = pwdata[PZL_RING_W-1:0];
+  assign pready           = rst_n && !(ctx_ring_request && !ctx_ring_done);
+
   // write strobes
   wire global_write;
   wire carrier_write;
@@ -296,6 +307,7 @@ module pzl_ctx_apb #(
       reg  [31:0]            cloop_q;
       reg  [31:0]            cacq_q;
       reg  [PZL_RING_W-1:0]  ring_q;
+      reg  [PZL_CTX_APSK_W-1:0] apsk_q;
 
       assign shadow_write = carrier_write && is_shadow && (carrier_slot == c);
 
@@ -308,6 +320,7 @@ module pzl_ctx_apb #(
           cloop_q <= PZL_CLOOP_RESET;
           cacq_q  <= PZL_CACQ_RESET;
           ring_q  <= PZL_RING_RESET[PZL_RING_W-1:0];
+          apsk_q  <= PZL_CTX_APSK_RESET;
         end else if (shadow_write) begin
           if (is_cfg) begin
             cfg_q <= pwdata & PZL_CFG_MASK;
@@ -329,6 +342,7 @@ module pzl_ctx_apb #(
           end
           if (is_ring) begin
             ring_q <= pwdata[PZL_RING_W-1:0];
+            apsk_q <= ctx_ring_apsk;
           end
         end
       end
@@ -340,6 +354,7 @@ module pzl_ctx_apb #(
       assign ctx_shadow_cloop[32*c +: 32] = cloop_q;
       assign ctx_shadow_cacq[32*c +: 32]  = cacq_q;
       assign ctx_shadow_ring[11*c +: 11]  = ring_q;
+      assign ctx_shadow_apsk[48*c +: 48]  = apsk_q;
     end
   endgenerate
 

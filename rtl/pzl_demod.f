@@ -20,5 +20,8 @@ rtl/pzl_ctx_apb.v
 rtl/pzl_ctx_commit.v
 rtl/pzl_ctx_stats.v
 rtl/pzl_ctx_egress.v
+rtl/pzl_ctx_ring.v
 rtl/pzl_ctx.v
 rtl/pzl_demod.v
+rtl/pzl_cordic.v
+rtl/pzl_ted_norm_recip.v

@@ -2,22 +2,24 @@ pzl_ctx
 -------
 
 ``pzl_ctx`` holds the APB register file, the shadow registers, commit and
-pending, the statistics and interrupt, and the output FIFOs with their
-egress. It has no datapath arithmetic, so only its cycle timing is given
-here. Cycle ``t`` is always the cycle in which an APB access completes, and a
-register written in ``t`` reads the new value from ``t + 1``.
+pending, the statistics and interrupt, the output FIFOs with their egress,
+and the ring-ratio unit that derives the 16-APSK constants from ``RING``.
+Apart from the ring-ratio unit it has no datapath arithmetic, so mostly its
+cycle timing is given here. Cycle ``t`` is always the cycle in which an APB
+access completes, and a register written in ``t`` reads the new value from
+``t + 1``.
 
 The block is split into ``pzl_ctx_apb`` (decode, registers, read mux),
 ``pzl_ctx_commit`` (pending, direct apply, drain timers), ``pzl_ctx_stats``
-(counters and interrupt) and ``pzl_ctx_egress`` (sequence numbers, FIFOs,
-output).
+(counters and interrupt), ``pzl_ctx_egress`` (sequence numbers, FIFOs,
+output) and ``pzl_ctx_ring`` (ring-ratio unit).
 
 APB
 ~~~
 
-``pready`` is the synchronized reset itself. It is low while the internal
-reset is asserted and high from the first cycle after it. ``prdata`` and
-``pslverr`` are decoded combinationally in the completing cycle from the
+``pready`` is low while the internal reset is asserted and during the stall
+of an accepted ``RING`` write (`Ring-ratio unit`_), and high otherwise.
+``prdata`` and ``pslverr`` are decoded combinationally in the completing cycle from the
 address and the register state of that cycle, so a read in cycle ``t``
 returns the value held during ``t``. ``paddr[1:0]`` and ``pprot`` are not
 decoded. On ``PSLVERR`` the read data is zero and nothing changes.
@@ -60,9 +62,7 @@ reads 1 in cycle ``t``, and when it is a coefficient of a set in use in cycle
 ``t``. Reads never check ``pstrb``. ``CTRL`` reads zero without error.
 
 Written values are masked to their fields. ``LLR_SCALE`` and ``RHO_MIN`` keep
-bits ``[15:0]``. ``RING`` writes complete with zero wait states, because the
-ring-ratio unit is not built yet, and ``ctx_shadow_apsk`` is driven with
-zeros.
+bits ``[15:0]``.
 
 A coefficient write drives ``ctx_coef_wr_*`` in cycle ``t`` itself, so the
 matched filter table holds the new word from ``t + 1``. The set is in use
@@ -307,10 +307,173 @@ symbols before its first drop. A symbol with ``dmp_valid`` in ``d`` can be on
 ``m_axis`` from ``d + 4`` at the earliest. ``m_axis_tdata`` changes only when the head is popped or loaded
 into an empty queue.
 
-Not built yet
-~~~~~~~~~~~~~
+Ring-ratio unit
+~~~~~~~~~~~~~~~
 
-The 24-cycle ``RING`` write stall and the 16-APSK constants on
-``ctx_shadow_apsk`` belong to the ring-ratio unit, which is not built. Until
-it is, ``RING`` writes complete in their first access cycle and
-``ctx_shadow_apsk`` is zero.
+Each carrier's ``ctx_shadow_apsk`` word holds the constants that
+`pzl_demap`_ defines for the ring ratio ``gamma`` in ``RING``. They are
+derived by one sequential unit shared by all carriers, which runs while an
+accepted ``RING`` write is stalled. The word is loaded together with
+``RING`` at the end of the completing cycle ``t``, so both read the new value
+from ``t + 1``. Reset loads every word with the constants of the ``RING``
+reset value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 25 60
+
+   * - Bits
+     - Field
+     - Value, unsigned Q2.14
+   * - ``[15:0]``
+     - ``R1``
+     - ``2 / sqrt(1 + 3 gamma^2)``
+   * - ``[31:16]``
+     - ``R2``
+     - ``gamma R1``
+   * - ``[47:32]``
+     - ``1 / (2 - k_a)``
+     - Saturated at 0xFFFF
+
+The format leaves open what happens when ``1 / (2 - k_a)`` does not fit. With
+``D = 1 + 3 gamma^2`` the constants satisfy ``k_a = 4 (1 + 3 gamma^4) / D^2``,
+which is 1 at ``gamma`` = 1, tends to 4/3 for large ``gamma`` and exceeds 1.75
+below ``gamma`` of about 0.447, reaching 4 at ``gamma`` = 0. The field is
+therefore set to 0xFFFF whenever ``1 / (2 - k_a)`` is 4.0 or more, or
+``k_a`` is 2 or more. This happens for ``RING`` values 0x000 to 0x072 only.
+At ``gamma`` = 0, ``R1`` is exactly 2.0 (0x8000) and ``R2`` is 0.
+
+Stall timing
+^^^^^^^^^^^^
+
+A ``RING`` write is accepted when it would complete without ``PSLVERR``.
+If its first access-phase cycle is ``a``, ``pready`` is low in cycles ``a``
+to ``a + 23`` and the write completes in ``t = a + 24``. The unit counts
+steps 0 to 24 in these cycles, step ``k`` in cycle ``a + k``. A write that
+waits in its access phase during reset starts at step 0 in the first cycle
+after reset.
+
+A refused ``RING`` write (partial ``pstrb`` or a pending carrier) completes
+with ``PSLVERR`` in its first access cycle, with neither stall nor effect.
+The refusal is decided in cycle ``a``. Pending cannot be set during a stall,
+because no ``COMMIT`` write can complete, so an accepted write is still
+accepted in ``t``. Every other access completes in its first access cycle.
+
+Algorithm
+^^^^^^^^^
+
+The unit works on the integer ``g = RING[10:0]``, so ``gamma = g / 256``.
+Division is by truncation, ``isqrt(v)`` is ``floor(sqrt(v))``, and
+``bitlen(v)`` is the number of bits of ``v`` without leading zeros. The radii
+come from one square root and two divisions by it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Quantity
+     - Definition
+   * - ``E``, 24 bits
+     - ``2^16 + 3 g^2``, which is ``2^16 D``
+   * - ``s``, 22 bits
+     - ``isqrt(2^20 E)``
+   * - ``q1``, ``q2``
+     - ``floor(2^34 / s)`` and ``floor(2^26 g / s)``, both below ``2^17``
+   * - ``R1``, ``R2``
+     - ``(q1 + 1) >> 1`` and ``(q2 + 1) >> 1``
+
+The third constant uses ``1 / (2 - k_a) = 3 D^2 / (2 (D^2 + 4 D - 8))``,
+which follows from ``R1^2 = 4 / D`` and avoids a division whose result feeds
+another. ``E`` is first cut to 18 significant bits. This is exact for
+``D < 4``, where the result is sensitive to ``D``, and costs less than 0.02
+LSB above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Quantity
+     - Definition
+   * - ``h``, ``m``
+     - ``h = max(bitlen(E) - 18, 0)``, ``m = E >> h``
+   * - ``p``, 28 bits
+     - ``(m m) >> 8``
+   * - ``b``, signed 30 bits
+     - ``p + m 2^(10 - h) - 2^(27 - 2 h)``
+   * - ``n``, 30 bits
+     - ``3 p``
+   * - ``q3``
+     - ``floor(2^14 n / b)``, which is ``1 / (2 - k_a)`` in Q2.15
+   * - ``1 / (2 - k_a)``
+     - 0xFFFF if ``b <= 0``, ``(n >> 4) >= b`` or ``q3 >= 2^17 - 1``,
+       otherwise ``(q3 + 1) >> 1``
+
+Over all 2048 ``RING`` values the three constants are within 0.56, 0.52 and
+0.51 LSB of their exact values, apart from the saturated ones. The unit test
+compares every value with a floating-point computation of ``R1``, ``R2`` and
+``k_a = (R1^4 + 3 R2^4) / 4`` and allows an error below 1 LSB, with the
+exact ``1 / (2 - k_a)`` limited to 65535 and taken as 65535 for
+``k_a >= 2``.
+
+The reset value 0x2DA gives ``PZL_CTX_APSK_RESET`` = 0x53D6_486E_1967, that
+is ``R1`` = 0x1967 (0.3969), ``R2`` = 0x486E (1.1317) and ``1 / (2 - k_a)`` =
+0x53D6 (1.3099). The constant in ``pzl_ctx_defs.vh`` was computed with the
+integer steps above, and the unit test recomputes it from its own model of
+these steps after reset.
+
+Schedule
+^^^^^^^^
+
+The square root and the divisions are restoring digit recurrences that
+produce two bits per step. Each such step forms the partial remainder minus
+one, two and three times the divisor (or the three root trials) in parallel
+and selects one, so no step has two adders in series. Three times the root is
+kept during the square root, in registers for ``3 q`` and ``3 q + 1`` updated
+by concatenation and one increment, and ``3 b`` is formed in its own step. The
+widest add is the 32-bit subtraction of the ``k_a`` division.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 42 43
+
+   * - Step
+     - Radii
+     - ``1 / (2 - k_a)``
+   * - 0
+     - ``g^2``, 11 by 11 multiply
+     -
+   * - 1
+     - ``E``
+     -
+   * - 2
+     - Square root, 2 bits per step, to 12
+     - ``h``, ``m``
+   * - 3
+     -
+     - ``m m``, 18 by 18 multiply, shifted terms of ``b``
+   * - 4
+     -
+     - ``p`` plus the linear term, ``n``
+   * - 5
+     -
+     - ``b``
+   * - 6
+     -
+     - ``3 b``, saturation test ``(n >> 4) >= b``
+   * - 7 to 15
+     -
+     - Division, 2 bits per step
+   * - 16
+     -
+     - Rounding and saturation
+   * - 13 to 21
+     - Both divisions by ``s``, 2 bits per step
+     -
+   * - 22
+     - Rounding
+     -
+   * - 24
+     - Store with ``RING``
+     - Store with ``RING``
+
+Step 23 is spare.

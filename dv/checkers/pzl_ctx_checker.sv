@@ -8,6 +8,8 @@ module pzl_ctx_checker #(
     input logic                                          psel,
     input logic                                          penable,
     input logic                                          pwrite,
+    input logic [15:0]                                   paddr,
+    input logic [3:0]                                    pstrb,
     input logic [31:0]                                   prdata,
     input logic                                          pready,
     input logic                                          pslverr,
@@ -21,6 +23,7 @@ module pzl_ctx_checker #(
     input logic                                          ctx_commit_write,
     input logic [NUM_CARRIERS-1:0]                       ctx_commit_data,
     input logic [32*NUM_CARRIERS-1:0]                    ctx_shadow_cfg,
+    input logic [48*NUM_CARRIERS-1:0]                    ctx_shadow_apsk,
     input logic [NUM_CARRIERS-1:0]                       ctx_pending,
     input logic [NUM_CARRIERS-1:0]                       ctx_direct_apply,
     input logic                                          ctx_align_hold,
@@ -41,6 +44,7 @@ module pzl_ctx_checker #(
 );
 
   `include "pzl_defs.vh"
+  `include "pzl_ctx_defs.vh"
 
   localparam SLOT_W     = $clog2(NUM_CARRIERS);
   localparam K_A        = PZL_MARK_LEAD / NUM_CARRIERS + 1;
@@ -53,7 +57,40 @@ module pzl_ctx_checker #(
   // apb protocol
   wire access = psel && penable && pready;
 
-  a_apb_ready_after_reset: assert property (@(posedge clk) rst_n |-> pready);
+  // ring-ratio stall
+  wire [15:0] carrier_offset = paddr - PZL_CARRIER_BASE;
+  wire [5:0]  ring_carrier   = carrier_offset[11:6];
+  wire        ring_address   = (paddr >= PZL_CARRIER_BASE)
+                               && (32'(paddr) < 32'(PZL_CARRIER_BASE) + PZL_CARRIER_STRIDE * NUM_CARRIERS)
+                               && (paddr[5:2] == PZL_CREG_RING[5:2]);
+  wire        ring_write     = psel && penable && pwrite && ring_address;
+  wire        ring_accepted  = ring_write && pstrb == 4'hF && !ctx_pending[ring_carrier[SLOT_W-1:0]];
+  logic [5:0] stall_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_cycles <= '0;
+    end else if (psel && penable && !pready) begin
+      stall_cycles <= stall_cycles + 1'b1;
+    end else begin
+      stall_cycles <= '0;
+    end
+  end
+
+  a_ring_stall_only_accepted: assert property (@(posedge clk) disable iff (!rst_n)
+      psel && penable && !pready |-> ring_accepted && 32'(stall_cycles) < PZL_CTX_RING_STALL);
+  a_ring_stall_length: assert property (@(posedge clk) disable iff (!rst_n)
+      access && ring_write && !pslverr |-> 32'(stall_cycles) == PZL_CTX_RING_STALL);
+  a_ring_refused_at_once: assert property (@(posedge clk) disable iff (!rst_n)
+      access && pslverr |-> stall_cycles == 6'd0);
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_apsk
+    a_apsk_only_from_ring: assert property (@(posedge clk) disable iff (!rst_n)
+        !(access && ring_write && !pslverr && 32'(ring_carrier) == c)
+        |=> $stable(ctx_shadow_apsk[48*c +: 48]));
+  end
+
+  a_apb_ready_after_reset: assert property (@(posedge clk) rst_n && !ring_write |-> pready);
   a_apb_error_in_access: assert property (@(posedge clk) disable iff (!rst_n)
       pslverr |-> access);
   a_apb_read_data_zero: assert property (@(posedge clk) disable iff (!rst_n)
@@ -213,6 +250,8 @@ bind pzl_ctx pzl_ctx_checker #(
     .psel             (psel),
     .penable          (penable),
     .pwrite           (pwrite),
+    .paddr            (paddr),
+    .pstrb            (pstrb),
     .prdata           (prdata),
     .pready           (pready),
     .pslverr          (pslverr),
@@ -222,6 +261,7 @@ bind pzl_ctx pzl_ctx_checker #(
     .ctx_commit_write (ctx_commit_write),
     .ctx_commit_data  (ctx_commit_data),
     .ctx_shadow_cfg   (ctx_shadow_cfg),
+    .ctx_shadow_apsk  (ctx_shadow_apsk),
     .ctx_pending      (ctx_pending),
     .ctx_direct_apply (ctx_direct_apply),
     .ctx_align_hold   (ctx_align_hold),

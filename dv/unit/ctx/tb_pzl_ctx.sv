@@ -239,6 +239,7 @@ module tb_pzl_ctx;
   logic        last_error;
   logic [31:0] last_data;
   longint      last_cycle;
+  int          last_wait;
 
   task automatic apb_access(input logic write, input logic [15:0] address, input logic [31:0] data,
                             input logic [3:0] strobe);
@@ -253,7 +254,9 @@ module tb_pzl_ctx;
     @(negedge clk);
     penable = 1'b1;
     #1;
+    last_wait = 0;
     while (!pready) begin
+      last_wait++;
       @(negedge clk);
       #1;
     end
@@ -449,7 +452,10 @@ module tb_pzl_ctx;
       expect_read("GAPS reset", carrier_address(c, PZL_CREG_GAPS), 0);
       expect_read("DROPS reset", carrier_address(c, PZL_CREG_DROPS), 0);
     end
-    expect_equal("apsk constants", |ctx_shadow_apsk, 0);
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      expect_equal("APSK reset", ctx_shadow_apsk[48*c +: 48], ring_model(RING_RESET_GAMMA));
+    end
+    check_ring_accuracy("APSK reset", RING_RESET_GAMMA, ctx_shadow_apsk[47:0]);
   endtask
 
   task automatic test_access_rules();
@@ -1021,6 +1027,163 @@ module tb_pzl_ctx;
     expect_equal("wrap next sequence", next_sequence[c], 16'd2);
   endtask
 
+
+  // ring-ratio constants: the integer algorithm of pzl_ctx_ring, written with plain division
+  localparam RING_STALL = 24;
+  localparam RING_RESET_GAMMA = 'h2DA;
+  localparam real RING_TOLERANCE = 1.0;
+
+  function automatic longint isqrt(longint value);
+    longint low = 0;
+    longint high = 64'd1 << 32;
+    while (high - low > 1) begin
+      longint middle = (low + high) / 2;
+      if (middle * middle <= value) low = middle;
+      else high = middle;
+    end
+    return low;
+  endfunction
+
+  function automatic logic [47:0] ring_model(int gamma);
+    longint energy;
+    longint root;
+    longint inner;
+    longint outer;
+    longint norm;
+    longint product;
+    longint denominator;
+    longint numerator;
+    longint quotient;
+    longint inverse;
+    int     shift;
+    energy = 65536 + 3 * longint'(gamma) * gamma;
+    root   = isqrt(energy << 20);
+    inner  = ((64'd1 << 34) / root + 1) / 2;
+    outer  = ((longint'(gamma) << 26) / root + 1) / 2;
+    shift  = 0;
+    while ((energy >> shift) >= (64'd1 << 18)) shift++;
+    norm        = energy >> shift;
+    product     = (norm * norm) >> 8;
+    denominator = product + (norm << (10 - shift)) - (64'd1 << (27 - 2 * shift));
+    numerator   = 3 * product;
+    if (denominator <= 0 || (numerator >> 4) >= denominator) begin
+      inverse = 65535;
+    end else begin
+      quotient = (numerator << 14) / denominator;
+      inverse  = (quotient >= 131071) ? 65535 : (quotient + 1) / 2;
+    end
+    return {16'(inverse), 16'(outer), 16'(inner)};
+  endfunction
+
+  // floating-point reference from the radii and k_a as defined, in LSB of Q2.14
+  real ring_worst [3] = '{0.0, 0.0, 0.0};
+
+  task automatic check_ring_accuracy(string what, int gamma, logic [47:0] word);
+    real ratio;
+    real inner;
+    real outer;
+    real k_a;
+    real exact [3];
+    real error;
+    ratio = real'(gamma) / 256.0;
+    inner = 2.0 / $sqrt(1.0 + 3.0 * ratio * ratio);
+    outer = ratio * inner;
+    k_a   = (inner * inner * inner * inner + 3.0 * outer * outer * outer * outer) / 4.0;
+    exact[0] = inner * 16384.0;
+    exact[1] = outer * 16384.0;
+    exact[2] = (k_a < 2.0) ? 16384.0 / (2.0 - k_a) : 65535.0;
+    if (exact[2] > 65535.0) exact[2] = 65535.0;
+    for (int field = 0; field < 3; field++) begin
+      error = real'(word[16*field +: 16]) - exact[field];
+      if (error < 0.0) error = -error;
+      if (error > ring_worst[field]) ring_worst[field] = error;
+      checks++;
+      if (error >= RING_TOLERANCE) begin
+        errors++;
+        $display("ERROR %0t %s gamma 0x%03h field %0d: 0x%04h, exact %f", $time, what, gamma,
+                 field, word[16*field +: 16], exact[field]);
+      end
+    end
+  endtask
+
+  task automatic expect_apsk(string what, logic [47:0] expected [NUM_CARRIERS]);
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      expect_equal($sformatf("%s carrier %0d", what, c), ctx_shadow_apsk[48*c +: 48], expected[c]);
+    end
+  endtask
+
+  task automatic test_ring();
+    logic [47:0] expected [NUM_CARRIERS];
+    int          c;
+    int          gamma;
+    logic [31:0] data;
+    sink_mode = 1;
+    for (int i = 0; i < NUM_CARRIERS; i++) begin
+      expected[i] = ctx_shadow_apsk[48*i +: 48];
+    end
+
+    // every ring ratio of the field, spread over the carriers
+    for (int code = 0; code < (1 << PZL_RING_W); code++) begin
+      c     = (code * 5) % NUM_CARRIERS;
+      gamma = (code % 2 == 0) ? code : (1 << PZL_RING_W) - code;
+      data  = (code % 3 == 0) ? {21'($urandom()), 11'(gamma)} : 32'(gamma);
+      apb_write(carrier_address(c, PZL_CREG_RING), data);
+      expect_equal("RING write error", last_error, 0);
+      expect_equal("RING write stall", last_wait, RING_STALL);
+      expected[c] = ring_model(gamma);
+      expect_equal("APSK word", ctx_shadow_apsk[48*c +: 48], expected[c]);
+      check_ring_accuracy("APSK word", gamma, ctx_shadow_apsk[48*c +: 48]);
+      if (code % 64 == 0) begin
+        expect_read("RING readback", carrier_address(c, PZL_CREG_RING), 32'(gamma));
+        expect_equal("read after RING, no stall", last_wait, 0);
+        expect_apsk("other carriers kept", expected);
+      end
+    end
+    expect_apsk("after sweep", expected);
+    $display("unit-ctx N=%0d: worst APSK error R1 %f, R2 %f, 1/(2-k_a) %f LSB", NUM_CARRIERS,
+             ring_worst[0], ring_worst[1], ring_worst[2]);
+
+    // a stalled write completes 24 cycles after its first access cycle
+    c = NUM_CARRIERS - 1;
+    apb_write(carrier_address(c, PZL_CREG_STEP), 32'h8800_0000);
+    expect_equal("STEP write, no stall", last_wait, 0);
+    apb_write(carrier_address(c, PZL_CREG_RING), 32'h000);
+    expect_equal("RING zero stall", last_wait, RING_STALL);
+    expected[c] = ring_model(0);
+    expect_equal("RING zero inner radius", ctx_shadow_apsk[48*c +: 16], 16'h8000);
+    expect_equal("RING zero saturates", ctx_shadow_apsk[48*c+32 +: 16], 16'hFFFF);
+
+    // refused RING writes complete at once and change nothing
+    apb_access(1'b1, carrier_address(c, PZL_CREG_RING), 32'h100, 4'b0111);
+    expect_equal("RING partial strobe refused", last_error, 1);
+    expect_equal("RING partial strobe, no stall", last_wait, 0);
+    expect_apsk("after partial strobe", expected);
+
+    c = 1;
+    enable_carrier(c, 32'h22);
+    apb_write(PZL_REG_COMMIT, 32'(1 << c));
+    expect_equal("marked commit pending", ctx_pending[c], 1);
+    apb_write(carrier_address(c, PZL_CREG_RING), 32'h100);
+    expect_equal("RING while pending refused", last_error, 1);
+    expect_equal("RING while pending, no stall", last_wait, 0);
+    expect_read("RING kept while pending", carrier_address(c, PZL_CREG_RING), 32'(ctx_shadow_ring[11*c +: 11]));
+    expect_apsk("after pending refusal", expected);
+    for (int unit_index = 0; unit_index < 7; unit_index++) begin
+      pulse_report(unit_index, c);
+    end
+    wait_cycles(2);
+    expect_equal("marked commit cleared", ctx_pending[c], 0);
+    disable_carrier(c);
+
+    // the constants of a RING write are visible from the cycle after it completes
+    apb_write(carrier_address(c, PZL_CREG_RING), 32'h100);
+    expect_equal("RING after pending stall", last_wait, RING_STALL);
+    expect_equal("unity ring ratio inner", ctx_shadow_apsk[48*c +: 16], 16'h4000);
+    expect_equal("unity ring ratio outer", ctx_shadow_apsk[48*c+16 +: 16], 16'h4000);
+    expect_equal("unity ring ratio k_a", ctx_shadow_apsk[48*c+32 +: 16], 16'h4000);
+    expect_equal("RING effect from t + 1", cycle, last_cycle + 1);
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -1047,6 +1210,7 @@ module tb_pzl_ctx;
     test_fifo_drops();
     test_fifo_random();
     test_sequence_wrap();
+    test_ring();
 
     wait_cycles(5);
     if (errors != 0 || checks == 0) begin

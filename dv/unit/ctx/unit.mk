@@ -8,6 +8,7 @@ CTX_TEST_SOURCES := \
 	rtl/pzl_ctx_commit.v \
 	rtl/pzl_ctx_stats.v \
 	rtl/pzl_ctx_egress.v \
+	rtl/pzl_ctx_ring.v \
 	rtl/pzl_ctx.v \
 	$(TECH_FILES) \
 	dv/checkers/pzl_shared_checkers.sv \
