@@ -345,9 +345,9 @@ APB access rules
    * - Reserved bits
      - Read as zero, writes ignored
    * - Access while the ring-ratio unit computes
-     - ``pready`` stays low for exactly 24 cycles after a ``RING`` write
-       enters its access phase, then the write completes. Other accesses
-       are zero wait state
+     - ``pready`` stays low for exactly 24 cycles after an accepted ``RING``
+       write enters its access phase, then the write completes. A refused
+       ``RING`` write and every other access are zero wait state
 
 Every access that is not stalled completes in its first access-phase cycle.
 

@@ -127,7 +127,11 @@ module pzl_top_checker #(
 
   pzl_top_apb_ring_complete :
   assert property (@(posedge clk) disable iff (!rst_n_sync)
-      ring_write && pready |-> stall_cycles == RING_STALL_CYCLES);
+      ring_write && pready && !pslverr |-> stall_cycles == RING_STALL_CYCLES);
+
+  pzl_top_apb_ring_refused :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      ring_write && pready && pslverr |-> stall_cycles == 6'd0);
 
   // token spacing per carrier
   pzl_top_ing_spacing :
