@@ -53,12 +53,6 @@ module pzl_demap #(
   localparam signed [PZL_DMP_CLAMP_W:0] LLR_MAX = (1 << (PZL_LLR_W - 1)) - 1;
   localparam signed [PZL_DMP_CLAMP_W:0] LLR_MIN = -(1 << (PZL_LLR_W - 1));
 
-  integer stage;
-  integer carrier;
-  integer bit_index;
-  /* verilator lint_off UNUSEDSIGNAL */
-  integer bit_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // input token
   reg                  valid_d0;
@@ -107,8 +101,12 @@ module pzl_demap #(
   wire changed_d0 = (shadow_mod_d0 != active_mod_d0) || (shadow_apsk_d0 != active_apsk_d0);
   wire restart_d0 = first_d0 || (load_d0 && changed_d0);
   wire [MOD_W-1:0] mod_d0 = load_d0 ? shadow_mod_d0 : active_mod_d0;
+  wire [PZL_DMP_APSK_W-1:0] apsk_d0 = load_d0 ? shadow_apsk_d0 : active_apsk_d0;
+  wire [PZL_DMP_CONST_W-1:0] ka_factor_d0 = (mod_d0 == PZL_MOD_16APSK) ? apsk_d0[PZL_DMP_KA_LSB+:PZL_DMP_CONST_W]
+                                                                       : PZL_DMP_KA_PSK;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : active_block
+    integer carrier;
     if (!rst_n) begin
       for (carrier = 0; carrier < NUM_CARRIERS; carrier = carrier + 1) begin
         mod_active[carrier*MOD_W+:MOD_W] <= MOD_RESET;
@@ -138,6 +136,8 @@ module pzl_demap #(
   assign dmp_applied_slot  = slot_d0;
 
   // estimator
+  wire [    PZL_DMP_ROOT_W-1:0] amplitude_d40;
+  wire [    PZL_DMP_PAIR_W-1:0] pairs_d40;
   wire [    PZL_DMP_GAIN_W-1:0] gain_d44;
   wire [PZL_DMP_HOLD_EXP_W-1:0] exponent_d44;
 
@@ -153,7 +153,10 @@ module pzl_demap #(
       .z_i_d0        (z_i_d0),
       .z_q_d0        (z_q_d0),
       .est_cfg_d0    (est_cfg_d0),
+      .ka_factor_d0  (ka_factor_d0),
       .direct_restart(direct_restart),
+      .amplitude_d40 (amplitude_d40),
+      .pairs_d40     (pairs_d40),
       .gain_d44      (gain_d44),
       .exponent_d44  (exponent_d44),
       .esn0          (dmp_esn0)
@@ -166,7 +169,7 @@ module pzl_demap #(
     case (mod_d0)
       PZL_MOD_BPSK: constant_d0 = PZL_DMP_K_BPSK;
       PZL_MOD_QPSK: constant_d0 = PZL_DMP_K_QPSK;
-      default:      constant_d0 = {PZL_DMP_K_W{1'b0}};
+      default:      constant_d0 = PZL_DMP_K_POINT;
     endcase
   end
 
@@ -185,6 +188,7 @@ module pzl_demap #(
   reg [PZL_DATA_W-1:0] z_i_pipe[1:PZL_DMP_EST_STAGE + 3];
   reg [PZL_DATA_W-1:0] z_q_pipe[1:PZL_DMP_EST_STAGE + 3];
   reg [PZL_DMP_GAIN_W-1:0] scale_pipe[2:PZL_DMP_EST_STAGE];
+  reg [PZL_DMP_RADII_W-1:0] radii_pipe[1:PZL_DMP_METRIC_STAGE];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,11 +198,16 @@ module pzl_demap #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : loop_block_1
+    integer stage;
     token_pipe[1] <= {slot_d0, mod_d0, apply_d0, tlock_d0, clock_d0};
     z_i_pipe[1]   <= z_i_d0;
     z_q_pipe[1]   <= z_q_d0;
     scale_pipe[2] <= scale_product_d1[PZL_DMP_KS_SHIFT+:PZL_DMP_GAIN_W];
+    radii_pipe[1] <= apsk_d0[PZL_DMP_RADII_W-1:0];
+    for (stage = 2; stage <= PZL_DMP_METRIC_STAGE; stage = stage + 1) begin
+      radii_pipe[stage] <= radii_pipe[stage-1];
+    end
     for (stage = 2; stage <= LLR_STAGE; stage = stage + 1) begin
       token_pipe[stage] <= token_pipe[stage-1];
     end
@@ -210,6 +219,23 @@ module pzl_demap #(
       scale_pipe[stage] <= scale_pipe[stage-1];
     end
   end
+
+  // d36 to d46: 8-PSK and 16-APSK metrics
+  wire [MOD_W-1:0] mod_d36 = token_pipe[PZL_DMP_METRIC_STAGE][3+:MOD_W];
+  wire [PZL_NUM_LLR*PZL_DMP_COEF_W-1:0] point_coef_d47;
+  wire [PZL_NUM_LLR-1:0] point_hard_d47;
+
+  pzl_demap_metric u_metric (
+      .clk          (clk),
+      .mod_d36      (mod_d36),
+      .z_i_d36      (z_i_pipe[PZL_DMP_METRIC_STAGE]),
+      .z_q_d36      (z_q_pipe[PZL_DMP_METRIC_STAGE]),
+      .radii_d36    (radii_pipe[PZL_DMP_METRIC_STAGE]),
+      .amplitude_d40(amplitude_d40),
+      .pairs_d40    (pairs_d40),
+      .coef_d47     (point_coef_d47),
+      .hard_d47     (point_hard_d47)
+  );
 
   // d44: total factor
   reg [PZL_DMP_F_W-1:0] factor_d45;
@@ -223,11 +249,15 @@ module pzl_demap #(
   // d45: normalization shift of the factor
   function [PZL_DMP_F_SHIFT_W-1:0] excess_bits;
     input [PZL_DMP_F_W-1:0] value;
+    integer bit_number;
+    /* verilator lint_off UNUSEDSIGNAL */
+    integer bit_count;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
       excess_bits = {PZL_DMP_F_SHIFT_W{1'b0}};
-      for (bit_index = PZL_DMP_FM_W; bit_index < PZL_DMP_F_W; bit_index = bit_index + 1) begin
-        if (value[bit_index]) begin
-          bit_count = bit_index + 1 - PZL_DMP_FM_W;
+      for (bit_number = PZL_DMP_FM_W; bit_number < PZL_DMP_F_W; bit_number = bit_number + 1) begin
+        if (value[bit_number]) begin
+          bit_count = bit_number + 1 - PZL_DMP_FM_W;
           excess_bits = bit_count[PZL_DMP_F_SHIFT_W-1:0];
         end
       end
@@ -262,47 +292,58 @@ module pzl_demap #(
                                                                    : round_shift_full_d46;
   end
 
-  // d47: products
+  // d47: coefficients and products
   wire signed [PZL_DATA_W-1:0] z_i_d47 = z_i_pipe[PZL_DMP_EST_STAGE+3];
   wire signed [PZL_DATA_W-1:0] z_q_d47 = z_q_pipe[PZL_DMP_EST_STAGE+3];
   wire signed [PZL_DMP_FM_W:0] mantissa_signed_d47 = {1'b0, mantissa_d47};
+  wire [MOD_W-1:0] mod_d47 = token_pipe[PZL_DMP_EST_STAGE+3][3+:MOD_W];
+  wire axis_d47 = (mod_d47 == PZL_MOD_BPSK) || (mod_d47 == PZL_MOD_QPSK);
 
-  reg signed [PZL_DMP_LLR_PROD_W-1:0] product_i_d48;
-  reg signed [PZL_DMP_LLR_PROD_W-1:0] product_q_d48;
+  reg signed [PZL_DMP_COEF_W-1:0] coef_d47[0:PZL_NUM_LLR-1];
+  reg [PZL_NUM_LLR-1:0] hard_d47;
+
+  always @(*) begin : loop_block_2
+    integer bit_index;
+    for (bit_index = 0; bit_index < PZL_NUM_LLR; bit_index = bit_index + 1) begin
+      coef_d47[bit_index] = point_coef_d47[bit_index*PZL_DMP_COEF_W+:PZL_DMP_COEF_W];
+    end
+    hard_d47 = point_hard_d47;
+    if (axis_d47) begin
+      coef_d47[0] = {{(PZL_DMP_COEF_W - PZL_DATA_W) {z_i_d47[PZL_DATA_W-1]}}, z_i_d47};
+      coef_d47[1] = {{(PZL_DMP_COEF_W - PZL_DATA_W) {z_q_d47[PZL_DATA_W-1]}}, z_q_d47};
+      hard_d47    = {2'b00, z_q_d47[PZL_DATA_W-1], z_i_d47[PZL_DATA_W-1]};
+    end
+  end
+
+  reg signed [PZL_DMP_LLR_PROD_W-1:0] product_d48[0:PZL_NUM_LLR-1];
   reg [SHIFT_SUM_W-1:0] round_shift_d48;
-  reg z_i_negative_d48;
-  reg z_q_negative_d48;
-  reg z_i_negative_d49;
-  reg z_q_negative_d49;
-  reg z_i_negative_d50;
-  reg z_q_negative_d50;
+  reg [PZL_NUM_LLR-1:0] hard_d48;
+  reg [PZL_NUM_LLR-1:0] hard_d49;
+  reg [PZL_NUM_LLR-1:0] hard_d50;
 
-  always @(posedge clk) begin
-    product_i_d48    <= z_i_d47 * mantissa_signed_d47;
-    product_q_d48    <= z_q_d47 * mantissa_signed_d47;
-    round_shift_d48  <= round_shift_d47;
-    z_i_negative_d48 <= z_i_d47[PZL_DATA_W-1];
-    z_q_negative_d48 <= z_q_d47[PZL_DATA_W-1];
-    z_i_negative_d49 <= z_i_negative_d48;
-    z_q_negative_d49 <= z_q_negative_d48;
-    z_i_negative_d50 <= z_i_negative_d49;
-    z_q_negative_d50 <= z_q_negative_d49;
+  always @(posedge clk) begin : loop_block_3
+    integer bit_index;
+    for (bit_index = 0; bit_index < PZL_NUM_LLR; bit_index = bit_index + 1) begin
+      product_d48[bit_index] <= coef_d47[bit_index] * mantissa_signed_d47;
+    end
+    round_shift_d48 <= round_shift_d47;
+    hard_d48        <= hard_d47;
+    hard_d49        <= hard_d48;
+    hard_d50        <= hard_d49;
   end
 
   // d48: shift to half LLR steps
-  wire signed [PZL_DMP_LLR_WIDE_W-1:0] wide_i_d48 = {product_i_d48, {PZL_DMP_LLR_PRE{1'b0}}};
-  wire signed [PZL_DMP_LLR_WIDE_W-1:0] wide_q_d48 = {product_q_d48, {PZL_DMP_LLR_PRE{1'b0}}};
+  reg signed [PZL_DMP_LLR_WIDE_W-1:0] half_d49[0:PZL_NUM_LLR-1];
 
-  reg signed [PZL_DMP_LLR_WIDE_W-1:0] half_i_d49;
-  reg signed [PZL_DMP_LLR_WIDE_W-1:0] half_q_d49;
-
-  always @(posedge clk) begin
-    half_i_d49 <= wide_i_d48 >>> round_shift_d48;
-    half_q_d49 <= wide_q_d48 >>> round_shift_d48;
+  always @(posedge clk) begin : loop_block_4
+    integer bit_index;
+    for (bit_index = 0; bit_index < PZL_NUM_LLR; bit_index = bit_index + 1) begin
+      half_d49[bit_index] <= $signed({product_d48[bit_index], {PZL_DMP_LLR_PRE{1'b0}}}) >>> round_shift_d48;
+    end
   end
 
   // d49: clamp
-  function signed [PZL_DMP_CLAMP_W-1:0] clamp;
+  function automatic signed [PZL_DMP_CLAMP_W-1:0] clamp;
     input signed [PZL_DMP_LLR_WIDE_W-1:0] value;
     begin
       if (value > $signed({{(PZL_DMP_LLR_WIDE_W - PZL_DMP_CLAMP_W) {1'b0}}, CLAMP_MAX})) begin
@@ -315,16 +356,17 @@ module pzl_demap #(
     end
   endfunction
 
-  reg signed [PZL_DMP_CLAMP_W-1:0] half_i_d50;
-  reg signed [PZL_DMP_CLAMP_W-1:0] half_q_d50;
+  reg signed [PZL_DMP_CLAMP_W-1:0] half_d50[0:PZL_NUM_LLR-1];
 
-  always @(posedge clk) begin
-    half_i_d50 <= clamp(half_i_d49);
-    half_q_d50 <= clamp(half_q_d49);
+  always @(posedge clk) begin : loop_block_5
+    integer bit_index;
+    for (bit_index = 0; bit_index < PZL_NUM_LLR; bit_index = bit_index + 1) begin
+      half_d50[bit_index] <= clamp(half_d49[bit_index]);
+    end
   end
 
   // d50: round half up and saturate to six bits
-  function [PZL_LLR_W-1:0] round_llr;
+  function automatic [PZL_LLR_W-1:0] round_llr;
     input signed [PZL_DMP_CLAMP_W-1:0] half_steps;
     reg signed [PZL_DMP_CLAMP_W:0] incremented;
     reg signed [PZL_DMP_CLAMP_W:0] rounded;
@@ -343,8 +385,15 @@ module pzl_demap #(
 
   wire [TOKEN_W-1:0] token_d50 = token_pipe[LLR_STAGE];
   wire [MOD_W-1:0] mod_d50 = token_d50[3+:MOD_W];
-  wire [PZL_LLR_W-1:0] llr_i_d50 = round_llr(half_i_d50);
-  wire [PZL_LLR_W-1:0] llr_q_d50 = round_llr(half_q_d50);
+
+  reg [LLR_BUS_W-1:0] llr_d50;
+
+  always @(*) begin : loop_block_6
+    integer bit_index;
+    for (bit_index = 0; bit_index < PZL_NUM_LLR; bit_index = bit_index + 1) begin
+      llr_d50[bit_index*PZL_LLR_W+:PZL_LLR_W] = round_llr(half_d50[bit_index]);
+    end
+  end
 
   reg [ LLR_BUS_W-1:0] llr_q;
   reg [PZL_BEAT_HARD_W-1:0] hard_q;
@@ -363,16 +412,20 @@ module pzl_demap #(
     token_q <= token_d50;
     case (mod_d50)
       PZL_MOD_BPSK: begin
-        llr_q  <= {{(LLR_BUS_W - PZL_LLR_W) {1'b0}}, llr_i_d50};
-        hard_q <= {{(PZL_BEAT_HARD_W - 1) {1'b0}}, z_i_negative_d50};
+        llr_q  <= {{(LLR_BUS_W - PZL_LLR_W) {1'b0}}, llr_d50[PZL_LLR_W-1:0]};
+        hard_q <= {{(PZL_BEAT_HARD_W - 1) {1'b0}}, hard_d50[0]};
       end
       PZL_MOD_QPSK: begin
-        llr_q  <= {{(LLR_BUS_W - 2 * PZL_LLR_W) {1'b0}}, llr_q_d50, llr_i_d50};
-        hard_q <= {{(PZL_BEAT_HARD_W - 2) {1'b0}}, z_q_negative_d50, z_i_negative_d50};
+        llr_q  <= {{(LLR_BUS_W - 2 * PZL_LLR_W) {1'b0}}, llr_d50[2*PZL_LLR_W-1:0]};
+        hard_q <= {{(PZL_BEAT_HARD_W - 2) {1'b0}}, hard_d50[1:0]};
+      end
+      PZL_MOD_8PSK: begin
+        llr_q  <= {{(LLR_BUS_W - 3 * PZL_LLR_W) {1'b0}}, llr_d50[3*PZL_LLR_W-1:0]};
+        hard_q <= {{(PZL_BEAT_HARD_W - 3) {1'b0}}, hard_d50[2:0]};
       end
       default: begin
-        llr_q  <= {LLR_BUS_W{1'b0}};
-        hard_q <= {PZL_BEAT_HARD_W{1'b0}};
+        llr_q  <= llr_d50;
+        hard_q <= hard_d50;
       end
     endcase
   end

@@ -10,7 +10,10 @@ module pzl_demap_est #(
     input  wire [                    15:0] z_i_d0,
     input  wire [                    15:0] z_q_d0,
     input  wire [                    23:0] est_cfg_d0,
+    input  wire [                    15:0] ka_factor_d0,
     input  wire [        NUM_CARRIERS-1:0] direct_restart,
+    output wire [                    15:0] amplitude_d40,
+    output wire [                     3:0] pairs_d40,
     output wire [                    17:0] gain_d44,
     output wire [                     4:0] exponent_d44,
     output wire [     16*NUM_CARRIERS-1:0] esn0
@@ -22,12 +25,12 @@ module pzl_demap_est #(
   localparam SLOT_W = $clog2(NUM_CARRIERS);
 
   // stages of the scale path
-  localparam SQRT_IN_STAGE = 5;
+  localparam RADICAND_STAGE = 5;
+  localparam SQRT_IN_STAGE = RADICAND_STAGE + 2;
   localparam ROOT_STAGE = SQRT_IN_STAGE + PZL_DMP_SQRT_LAT;
   localparam AMP_STAGE = ROOT_STAGE + PZL_DMP_SQRT_LAT;
   localparam NOISE_STAGE = ROOT_STAGE + 1;
-  localparam NORM_STAGE = ROOT_STAGE + 3;
-  localparam RECIP_IN_STAGE = ROOT_STAGE + 4;
+  localparam RECIP_IN_STAGE = ROOT_STAGE + 2;
   localparam RECIP_STAGE = RECIP_IN_STAGE + PZL_DMP_RECIP_LAT;
   localparam HOLD_STAGE = PZL_DMP_EST_STAGE - 1;
   localparam WRITE_STAGE = 10;
@@ -38,6 +41,8 @@ module pzl_demap_est #(
   localparam [PZL_DMP_P2_W-1:0] P2_MAX = {PZL_DMP_P2_W{1'b1}};
   localparam [PZL_DMP_RADICAND_W-2:0] X_MAX = {(PZL_DMP_RADICAND_W - 1) {1'b1}};
   localparam [PZL_DMP_ESN0_W-1:0] ESN0_MAX = {PZL_DMP_ESN0_W{1'b1}};
+  localparam [PZL_DMP_RADICAND_W-1:0] RADICAND_MAX = {PZL_DMP_RADICAND_W{1'b1}};
+  localparam HALF_W = PZL_DMP_RADICAND_W / 2;
 
   integer carrier;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -50,6 +55,8 @@ module pzl_demap_est #(
   reg [ PZL_DMP_GAIN_W*NUM_CARRIERS-1:0] hold_gain_state;
   reg [PZL_DMP_HOLD_EXP_W*NUM_CARRIERS-1:0] hold_exp_state;
   reg [ PZL_DMP_ESN0_W*NUM_CARRIERS-1:0] esn0_state;
+  reg [ PZL_DMP_ROOT_W*NUM_CARRIERS-1:0] hold_amp_state;
+  reg [ PZL_DMP_PAIR_W*NUM_CARRIERS-1:0] hold_pairs_state;
 
   // valid and slot through the whole unit
   reg [HOLD_STAGE:1] valid_pipe;
@@ -83,6 +90,7 @@ module pzl_demap_est #(
   reg [ PZL_EST_SHIFT_W-1:0] shift_d1;
   reg [ PZL_EST_FLOOR_W-1:0] floor_d1;
   reg [ PZL_EST_M2MIN_W-1:0] m2_min_d1;
+  reg [ PZL_DMP_CONST_W-1:0] ka_factor_d1;
 
   wire signed [PZL_DATA_W-1:0] z_i_signed_d0 = z_i_d0;
   wire signed [PZL_DATA_W-1:0] z_q_signed_d0 = z_q_d0;
@@ -102,6 +110,7 @@ module pzl_demap_est #(
       shift_d1    <= est_cfg_d0[PZL_EST_SHIFT_LSB+:PZL_EST_SHIFT_W];
       floor_d1    <= est_cfg_d0[PZL_EST_FLOOR_LSB+:PZL_EST_FLOOR_W];
       m2_min_d1   <= est_cfg_d0[PZL_EST_M2MIN_LSB+:PZL_EST_M2MIN_W];
+      ka_factor_d1 <= ka_factor_d0;
     end
   end
 
@@ -149,6 +158,7 @@ module pzl_demap_est #(
   reg  [ PZL_EST_FLOOR_W-1:0] floor_d3;
   reg  [ PZL_DMP_COUNT_W-1:0] count_pipe[2:WRITE_STAGE];
   reg  [ PZL_EST_SHIFT_W-1:0] weight_pipe[3:WEIGHT_LAST_STAGE];
+  reg  [ PZL_DMP_CONST_W-1:0] ka_factor_pipe[2:RADICAND_STAGE];
 
   always @(posedge clk) begin : loop_block_2
     integer stage;
@@ -168,6 +178,10 @@ module pzl_demap_est #(
       count_pipe[stage] <= count_pipe[stage-1];
     end
     weight_pipe[3] <= weight_d2;
+    ka_factor_pipe[2] <= ka_factor_d1;
+    for (stage = 3; stage <= RADICAND_STAGE; stage = stage + 1) begin
+      ka_factor_pipe[stage] <= ka_factor_pipe[stage-1];
+    end
     for (stage = 4; stage <= WEIGHT_LAST_STAGE; stage = stage + 1) begin
       weight_pipe[stage] <= weight_pipe[stage-1];
     end
@@ -236,8 +250,8 @@ module pzl_demap_est #(
   reg  [           PZL_DMP_P4_W-1:0] p4_d4;
   reg  signed [         DIFF2_W-1:0] m2_rounded_d4;
   reg  [       2*PZL_DMP_MANT_W-1:0] mantissa_square_d4;
-  reg  [         PZL_DMP_MANT_W-1:0] mantissa_pipe[4:NOISE_STAGE];
-  reg  [         PZL_DMP_MANT_W-1:0] noise_floor_pipe[4:NOISE_STAGE];
+  reg  [         PZL_DMP_MANT_W-1:0] mantissa_pipe[4:ROOT_STAGE];
+  reg  [         PZL_DMP_MANT_W-1:0] noise_floor_pipe[4:ROOT_STAGE];
   reg  [     PZL_DMP_RADICAND_W-2:0] x_d4;
 
   always @(posedge clk) begin : loop_block_4
@@ -249,7 +263,7 @@ module pzl_demap_est #(
     mantissa_pipe[4]    <= mantissa_d3;
     noise_floor_pipe[4] <= (floor_shifted_d3 == {PZL_DMP_MANT_W{1'b0}}) ? {{(PZL_DMP_MANT_W - 1) {1'b0}}, 1'b1}
                                                                          : floor_shifted_d3;
-    for (stage = 5; stage <= NOISE_STAGE; stage = stage + 1) begin
+    for (stage = 5; stage <= ROOT_STAGE; stage = stage + 1) begin
       mantissa_pipe[stage]    <= mantissa_pipe[stage-1];
       noise_floor_pipe[stage] <= noise_floor_pipe[stage-1];
     end
@@ -272,7 +286,7 @@ module pzl_demap_est #(
   reg                                  m4_borrow_d5;
   reg         [           HIGH4_W-1:0] m4_target_high_d5;
   reg         [           HIGH4_W-1:0] m4_current_high_d5;
-  reg         [PZL_DMP_RADICAND_W-1:0] radicand_d5;
+  reg         [PZL_DMP_RADICAND_W-2:0] radicand_d5;
 
   always @(posedge clk) begin
     m2_step_d5           <= m2_rounded_d4 >>> weight_pipe[4];
@@ -280,7 +294,44 @@ module pzl_demap_est #(
     m4_borrow_d5         <= m4_low_difference_d4[LOW4_W];
     m4_target_high_d5    <= m4_target_d4[DIFF4_W-1:LOW4_W];
     m4_current_high_d5   <= m4_current_d4[DIFF4_W-1:LOW4_W];
-    radicand_d5          <= radicand_signed_d4[PZL_DMP_RADICAND_W-1] ? {PZL_DMP_RADICAND_W{1'b0}} : radicand_signed_d4;
+    radicand_d5          <= radicand_signed_d4[PZL_DMP_RADICAND_W-1] ? {(PZL_DMP_RADICAND_W - 1) {1'b0}}
+                                                                     : radicand_signed_d4[PZL_DMP_RADICAND_W-2:0];
+  end
+
+  // d4: mantissa above the noise floor, compared with the root in d23
+  reg signed [PZL_DMP_MANT_W+1:0] floor_margin_pipe[5:ROOT_STAGE];
+
+  always @(posedge clk) begin : loop_block_margin
+    integer stage;
+    floor_margin_pipe[5] <= $signed({2'b00, mantissa_pipe[4]}) - $signed({2'b00, noise_floor_pipe[4]});
+    for (stage = 6; stage <= ROOT_STAGE; stage = stage + 1) begin
+      floor_margin_pipe[stage] <= floor_margin_pipe[stage-1];
+    end
+  end
+
+  // d5: radicand times 1 / (2 - k_a) in two partial products
+  reg [PZL_DMP_RADICAND_W-2:0] radicand_high_product_d6;
+  // the low 14 bits fall below the result
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [PZL_DMP_RADICAND_W-1:0] radicand_low_product_d6;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    radicand_high_product_d6 <= radicand_d5[PZL_DMP_RADICAND_W-2:HALF_W] * ka_factor_pipe[RADICAND_STAGE];
+    radicand_low_product_d6  <= radicand_d5[HALF_W-1:0] * ka_factor_pipe[RADICAND_STAGE];
+  end
+
+  // d6: sum of the partial products above 2^14, saturated to 32 bits
+  wire [PZL_DMP_RADICAND_W-1:0] radicand_upper_d6 =
+      {1'b0, radicand_high_product_d6} + {{HALF_W{1'b0}}, radicand_low_product_d6[PZL_DMP_RADICAND_W-1:HALF_W]};
+  wire radicand_overflow_d6 = |radicand_upper_d6[PZL_DMP_RADICAND_W-1:PZL_DMP_RADICAND_W-2];
+
+  reg [PZL_DMP_RADICAND_W-1:0] radicand_d7;
+
+  always @(posedge clk) begin
+    radicand_d7 <= radicand_overflow_d6 ? RADICAND_MAX
+                   : {radicand_upper_d6[PZL_DMP_RADICAND_W-3:0],
+                      radicand_low_product_d6[HALF_W-1:PZL_DMP_KA_SHIFT]};
   end
 
   // d5: new M2, high half of the second difference
@@ -377,7 +428,7 @@ module pzl_demap_est #(
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (valid_pipe[SQRT_IN_STAGE]),
-      .in_value (radicand_d5),
+      .in_value (radicand_d7),
       .out_valid(root_valid),
       .out_root (signal_root)
   );
@@ -400,27 +451,26 @@ module pzl_demap_est #(
       .out_root (amplitude)
   );
 
-  // noise power, floored
-  reg signed [PZL_DMP_ROOT_W:0] noise_difference_d22;
+  // d23: noise power, floored
+  // m - S exceeds the floor exactly when S is below m - floor, so the compare
+  // runs beside the subtraction instead of after it
+  wire [PZL_DMP_MANT_W-1:0] noise_difference_d23 = mantissa_pipe[ROOT_STAGE] - signal_root[PZL_DMP_MANT_W-1:0];
+  wire above_floor_d23 = $signed({2'b00, signal_root})
+                         < $signed({floor_margin_pipe[ROOT_STAGE][PZL_DMP_MANT_W+1], floor_margin_pipe[ROOT_STAGE]});
+
+  reg [PZL_DMP_MANT_W-1:0] noise_d24;
   reg [PZL_DMP_ROOT_W-1:0] signal_pipe[NOISE_STAGE:RECIP_STAGE];
 
   always @(posedge clk) begin : loop_block_6
     integer stage;
-    noise_difference_d22 <= $signed({2'b00, mantissa_pipe[ROOT_STAGE]}) - $signed({1'b0, signal_root});
+    noise_d24 <= above_floor_d23 ? noise_difference_d23 : noise_floor_pipe[ROOT_STAGE];
     signal_pipe[NOISE_STAGE] <= signal_root;
     for (stage = NOISE_STAGE + 1; stage <= RECIP_STAGE; stage = stage + 1) begin
       signal_pipe[stage] <= signal_pipe[stage-1];
     end
   end
 
-  reg [PZL_DMP_MANT_W-1:0] noise_d23;
-
-  always @(posedge clk) begin
-    noise_d23 <= (noise_difference_d22 > $signed({2'b00, noise_floor_pipe[NOISE_STAGE]}))
-                 ? noise_difference_d22[PZL_DMP_MANT_W-1:0] : noise_floor_pipe[NOISE_STAGE];
-  end
-
-  // normalize the noise power for the reciprocal
+  // d24: normalize the noise power for the reciprocal
   function [PZL_DMP_EXP_W-1:0] leading_zeros;
     input [PZL_DMP_ROOT_W-1:0] value;
     integer bit_index;
@@ -436,18 +486,16 @@ module pzl_demap_est #(
     end
   endfunction
 
-  reg [PZL_DMP_EXP_W-1:0]  noise_exponent_d24;
-  reg [PZL_DMP_MANT_W-1:0] noise_d24;
+  wire [PZL_DMP_EXP_W-1:0] noise_exponent_d24 = leading_zeros({1'b0, noise_d24});
+
   reg [PZL_DMP_ROOT_W-1:0] noise_normalized_d25;
-  reg [PZL_DMP_EXP_W-1:0]  noise_exponent_pipe[NORM_STAGE + 1:RECIP_STAGE + 1];
+  reg [PZL_DMP_EXP_W-1:0]  noise_exponent_pipe[RECIP_IN_STAGE:RECIP_STAGE + 1];
 
   always @(posedge clk) begin : loop_block_7
     integer stage;
-    noise_exponent_d24   <= leading_zeros({1'b0, noise_d23});
-    noise_d24            <= noise_d23;
     noise_normalized_d25 <= {1'b0, noise_d24} << noise_exponent_d24;
-    noise_exponent_pipe[NORM_STAGE+1] <= noise_exponent_d24;
-    for (stage = NORM_STAGE + 2; stage <= RECIP_STAGE + 1; stage = stage + 1) begin
+    noise_exponent_pipe[RECIP_IN_STAGE] <= noise_exponent_d24;
+    for (stage = RECIP_IN_STAGE + 1; stage <= RECIP_STAGE + 1; stage = stage + 1) begin
       noise_exponent_pipe[stage] <= noise_exponent_pipe[stage-1];
     end
   end
@@ -467,6 +515,37 @@ module pzl_demap_est #(
       .out_valid   (reciprocal_valid),
       .out_quotient(reciprocal)
   );
+
+  // d39: held amplitude for the 16-APSK ring terms
+  wire              amp_write_d39 = valid_pipe[AMP_STAGE];
+  wire [SLOT_W-1:0] slot_d39 = slot_pipe[AMP_STAGE];
+  wire [PZL_DMP_ROOT_W-1:0] held_amp_d39 = first_pipe[AMP_STAGE] ? PZL_DMP_AMP_DEFAULT
+      : hold_amp_state[slot_d39*PZL_DMP_ROOT_W+:PZL_DMP_ROOT_W];
+  wire [PZL_DMP_PAIR_W-1:0] held_pairs_d39 = first_pipe[AMP_STAGE] ? PZL_DMP_PAIRS_DEFAULT
+      : hold_pairs_state[slot_d39*PZL_DMP_PAIR_W+:PZL_DMP_PAIR_W];
+  wire [PZL_DMP_ROOT_W-1:0] used_amp_d39 = use_estimate_pipe[AMP_STAGE] ? amplitude : held_amp_d39;
+  wire [PZL_DMP_PAIR_W-1:0] used_pairs_d39 = use_estimate_pipe[AMP_STAGE] ? pairs_pipe[AMP_STAGE] : held_pairs_d39;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_amp_state   <= {(PZL_DMP_ROOT_W * NUM_CARRIERS) {1'b0}};
+      hold_pairs_state <= {(PZL_DMP_PAIR_W * NUM_CARRIERS) {1'b0}};
+    end else if (amp_write_d39) begin
+      hold_amp_state[slot_d39*PZL_DMP_ROOT_W+:PZL_DMP_ROOT_W]   <= used_amp_d39;
+      hold_pairs_state[slot_d39*PZL_DMP_PAIR_W+:PZL_DMP_PAIR_W] <= used_pairs_d39;
+    end
+  end
+
+  reg [PZL_DMP_ROOT_W-1:0] amplitude_q;
+  reg [PZL_DMP_PAIR_W-1:0] pairs_q;
+
+  always @(posedge clk) begin
+    amplitude_q <= used_amp_d39;
+    pairs_q     <= used_pairs_d39;
+  end
+
+  assign amplitude_d40 = amplitude_q;
+  assign pairs_d40     = pairs_q;
 
   // amplitude waits for the reciprocal
   reg [PZL_DMP_ROOT_W-1:0] amplitude_pipe[AMP_STAGE + 1:RECIP_STAGE];

@@ -14,6 +14,7 @@ rtl/pzl_ted_lock.v
 rtl/pzl_ted_loop.v
 rtl/pzl_ted.v
 rtl/pzl_cpr.v
+rtl/pzl_demap_metric.v
 rtl/pzl_demap_est.v
 rtl/pzl_demap.v
 rtl/pzl_ctx_apb.v

@@ -40,6 +40,12 @@ Per-carrier state
      - 16
      - Es/N0 used by the last symbol, unsigned Q8.8, read back as
        ``dmp_esn0`` and ``ESN0``
+   * - ``hold_amp``
+     - 16
+     - Held amplitude mantissa ``a``
+   * - ``hold_pairs``
+     - 4
+     - Held amplitude exponent ``j``
    * - active ``MOD``, ``APSK``
      - 2, 48
      - Active copy of the committed fields
@@ -65,8 +71,10 @@ The averages restart when a token has ``first`` set, and when an apply
 ratio unit derives from ``RING`` (``gamma``): ``[15:0]`` the inner radius
 ``R1 = 2 / sqrt(1 + 3 gamma^2)``, ``[31:16]`` the outer radius
 ``R2 = gamma R1`` and ``[47:32]`` ``1 / (2 - k_a)`` with
-``k_a = (4 R1^4 + 12 R2^4) / 16``. Only the restart rule uses them at
-present.
+``k_a = (4 R1^4 + 12 R2^4) / 16``. The estimator uses ``[47:32]`` and the
+16-APSK metrics use the radii. Any 16-bit value is accepted, so the
+arithmetic below saturates where a constant outside the range of the ring
+ratio unit could overflow it.
 
 Estimator update
 ~~~~~~~~~~~~~~~~
@@ -107,20 +115,24 @@ normalized operands.
 #. ``j`` is the largest integer in ``[0, 13]`` for which ``M2 4^j < 2^26``.
 #. ``m = (M2 4^j) >> 11``, 15 bits.
 #. ``X = min((M4 16^j) >> 10, 2^31 - 1)``.
-#. ``R = max(2 m^2 - X, 0)``, the radicand for ``k_a = 1``.
+#. ``R0 = max(2 m^2 - X, 0)``, the radicand for ``k_a = 1``.
+#. ``R = min((R0 C) >> 14, 2^32 - 1)``, with ``C`` = ``APSK[47:32]`` for
+   16-APSK and ``C`` = 16384 (``k_a`` = 1) for the other modulations, so
+   ``R = R0`` for them.
 #. ``S = isqrt(R)``, the signal power in units of ``m``.
 #. ``N = max(m - S, max(m >> FLOOR, 1))``, the noise power.
 #. ``e`` is the integer in ``[1, 15]`` with ``2^15 <= N 2^e < 2^16``.
 #. ``r = floor((2^31 - 1) / (N 2^e))`` from ``pzl_recip``, so
    ``2^15 <= r < 2^16``.
-#. ``a = isqrt(S 2^15)``, the amplitude, from a second ``pzl_sqrt``.
+#. ``a = isqrt(S 2^15)``, the amplitude, from a second ``pzl_sqrt``. The
+   amplitude in input units is ``A = a 2^(1 - j)``.
 #. ``G = (a r) >> 14`` (18 bits) and ``H = j + e``.
 #. ``q = min((S r) >> (23 - e), 65535)``, Es/N0 in Q8.8.
 
 In these terms the amplitude over noise power ``A / N`` in input units is
-``G 2^(H - 33)``, and Es/N0 is ``S / N``. Because ``m`` has at least 13 bits,
-``N`` is resolved to about ``(1 + Es/N0) 2^-13`` of itself, which is about
-1% at 20 dB. With ``SHIFT`` = 8 the rounded steps leave a noise of about
+``G 2^(H - 33)``, and Es/N0 is ``S / N``. The modulation enters the scale
+through ``C`` only. Because ``m`` has at least 13 bits, ``N`` is resolved to
+about ``(1 + Es/N0) 2^-13`` of itself, which is about 1% at 20 dB. With ``SHIFT`` = 8 the rounded steps leave a noise of about
 3.3 LSB on each average. This is negligible for ``M4``, and for ``M2`` at a
 quarter of ``A_NOM`` it is about 0.4 LSB of ``m``.
 
@@ -129,12 +141,12 @@ carrier holds its scale. The held values take effect as follows, at the LLR
 stage of each token:
 
 #. A token with ``first`` set first replaces the held values by the default
-   ``hold_gain`` = 163840, ``hold_exp`` = 6 and ``esn0`` = 2560, which is
-   ``A = A_NOM`` at Es/N0 = 10 dB.
-#. If the estimate is used, ``(G, H, q)`` is written to
-   ``(hold_gain, hold_exp, esn0)``.
-#. The symbol uses ``hold_gain``, ``hold_exp`` and ``esn0`` after these
-   steps.
+   ``hold_gain`` = 163840, ``hold_exp`` = 6, ``esn0`` = 2560,
+   ``hold_amp`` = 16384 and ``hold_pairs`` = 2, which is ``A = A_NOM`` at
+   Es/N0 = 10 dB.
+#. If the estimate is used, ``(G, H, q, a, j)`` is written to
+   ``(hold_gain, hold_exp, esn0, hold_amp, hold_pairs)``.
+#. The symbol uses the held values after these steps.
 
 The restart rule keeps the held scale across an apply, so a modulation
 change demaps with the previous scale until the new averages cover 64
@@ -153,7 +165,8 @@ Q8.8 value in ``LLR_SCALE[15:0]`` and ``K`` the modulation constant:
 ``LLR_b = sat_6(round(c_b F_m 2^-T))``
 
 in which ``round(v)`` is ``floor(v + 1/2)`` and is exact for ``T <= 0``.
-The LLR, hard decision and constants per modulation are
+Every ``c_b`` is a signed integer in ``[-2^17, 2^17 - 1]``. The LLR, hard
+decision and constants per modulation are
 
 .. list-table::
    :header-rows: 1
@@ -171,16 +184,143 @@ The LLR, hard decision and constants per modulation are
      - 46341 (2 sqrt 2)
      - ``c_0 = z_I``, ``c_1 = z_Q``
      - ``b0 = 1`` when ``z_I < 0``, ``b1 = 1`` when ``z_Q < 0``
-   * - 8-PSK, 16-APSK
-     - not built
-     - every LLR 0
-     - 0
+   * - 8-PSK
+     - 32768 (2)
+     - ``c_b = rnd(D_b)`` for ``b`` = 0 to 2
+     - ``b_i = 1`` when ``D_i < 0``
+   * - 16-APSK
+     - 32768 (2)
+     - ``c_b = rnd(D_b)`` for ``b`` = 0 to 3
+     - ``b_i = 1`` when ``D_i < 0``
 
-This is ``(K / 2^14) (SCALE / 256) (A / N) c_b``, the exact max-log LLR for
-points ``+-A`` (BPSK) and ``A (+-1 +- j) / sqrt(2)`` (QPSK) in the labelling
-of EN 302 307-1, clause 5.4, positive for a 0. The reset value of
-``LLR_SCALE`` is 0x00000200 (2.0), so one LLR step is half a unit of natural
-log-likelihood.
+This is ``(K / 2^14) (SCALE / 256) (A / N) c_b``, positive for a 0, with the
+labelling of EN 302 307-1, clause 5.4. For BPSK (points ``+-A``) and QPSK
+(``A (+-1 +- j) / sqrt(2)``) it is the exact max-log LLR. For 8-PSK and
+16-APSK the max-log LLR is ``(2 A / N) (max_0 v - max_1 v)``, where ``v(s) =
+rho_s p_s - A rho_s^2 / 2`` for a point ``s`` of radius ``rho_s`` (1 for
+8-PSK) and ``p_s`` is the projection of ``z`` onto its angle. ``max_0`` and
+``max_1`` run over the points whose bit ``b`` is 0 and 1. ``D_b`` is this
+difference in units of 1/4 of an input LSB, and
+
+``rnd(D) = min(max(floor((D + 2) / 4), -2^17), 2^17 - 1)``
+
+The reset value of ``LLR_SCALE`` is 0x00000200 (2.0), so one LLR step is half
+a unit of natural log-likelihood.
+
+In the two subsections below, ``>>`` of a signed value rounds toward minus
+infinity, ``-v`` of a rounded value ``v`` is its exact negation, and the
+constants are ``K45`` = 46341, ``C15`` = 63303 and ``S15`` = 16962
+(``2^16`` times ``cos 45``, ``cos 15`` and ``sin 15`` degrees, rounded to
+nearest).
+
+8-PSK
+^^^^^
+
+The label ``b0 b1 b2`` of the point at angle ``k 45`` degrees is 001, 000,
+100, 110, 010, 011, 111 and 101 for ``k`` = 0 to 7. The projections onto the
+eight angles are ``+-i``, ``+-u``, ``+-q`` and ``+-v`` with
+
+``i = 4 z_I``, ``q = 4 z_Q``
+
+``u = ((z_I + z_Q) K45) >> 14``, ``v = ((z_Q - z_I) K45) >> 14``
+
+and ``D_b = max(P_b) - max(M_b)`` with
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Bit
+     - ``P_b`` (bit 0)
+     - ``M_b`` (bit 1)
+   * - b0
+     - ``i, u, -i, -u``
+     - ``q, v, -q, -v``
+   * - b1
+     - ``i, u, q, -v``
+     - ``v, -i, -u, -q``
+   * - b2
+     - ``u, q, v, -i``
+     - ``i, -u, -q, -v``
+
+``LLR3`` and ``b3`` are 0.
+
+16-APSK
+^^^^^^^
+
+Bits b2 and b3 of the label select the quadrant (b2 = 1 for a negative I
+coordinate, b3 = 1 for a negative Q coordinate), and ``b0 b1`` selects the
+point ``k`` within the quadrant. In the first quadrant, point 0 (``b0 b1`` =
+00) is on the outer ring at 45 degrees, point 1 (01) on the outer ring at 15
+degrees, point 2 (10) on the outer ring at 75 degrees and point 3 (11) on the
+inner ring at 45 degrees. The metrics are computed on the folded symbol
+``x = |z_I|``, ``y = |z_Q|``, for the point in the quadrant of ``z``
+(``alpha``), its mirror across the Q axis (``beta``) and its mirror across
+the I axis (``gamma``).
+
+Projections, in half LSB, for ``n`` = 0 to 2:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 30 30
+
+   * - ``n``
+     - ``pa_n``
+     - ``pb_n``
+     - ``pg_n``
+   * - 0
+     - ``((x + y) K45) >> 15``
+     - ``((y - x) K45) >> 15``
+     - ``((x - y) K45) >> 15``
+   * - 1
+     - ``(x C15 + y S15) >> 15``
+     - ``(y S15 - x C15) >> 15``
+     - ``(x C15 - y S15) >> 15``
+   * - 2
+     - ``(x S15 + y C15) >> 15``
+     - ``(y C15 - x S15) >> 15``
+     - ``(x S15 - y C15) >> 15``
+
+Point ``k`` uses projection ``n_k`` and radius ``rho_k`` with ``(n, rho)`` =
+``(0, R2)``, ``(1, R2)``, ``(2, R2)`` and ``(0, R1)`` for ``k`` = 0 to 3.
+The ring terms, with ``a = hold_amp`` and ``j = hold_pairs`` after the hold
+steps above, are
+
+``Q_1 = (R1 R1) >> 14``, ``Q_2 = (R2 R2) >> 14``
+
+``t_r = (a Q_r) >> (12 + j)``
+
+which is ``2 A R_r^2`` in quarter LSB. With ``t_k`` the term of the ring of
+point ``k``, the metrics in quarter LSB are
+
+``alpha_k = ((rho_k pa_n) >> 13) - t_k``
+
+``beta_k = ((rho_k pb_n) >> 13) - t_k``
+
+``gamma_k = ((rho_k pg_n) >> 13) - t_k``
+
+with ``n = n_k``, and with ``s_I = 1`` when ``z_I < 0`` and ``s_Q = 1`` when
+``z_Q < 0``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Bit
+     - ``D_b``
+   * - b0
+     - ``max(alpha_0, alpha_1) - max(alpha_2, alpha_3)``
+   * - b1
+     - ``max(alpha_0, alpha_2) - max(alpha_1, alpha_3)``
+   * - b2
+     - ``max(alpha) - max(beta)``, negated when ``s_I = 1``
+   * - b3
+     - ``max(alpha) - max(gamma)``, negated when ``s_Q = 1``
+
+where ``max(alpha)`` is the largest of ``alpha_0`` to ``alpha_3``. Because
+every rounding is monotonic, ``max(alpha)`` is never below ``max(beta)`` or
+``max(gamma)``, so ``b2`` and ``b3`` are 1 only for a negative ``z_I`` or
+``z_Q``.
 
 Output and timing
 ~~~~~~~~~~~~~~~~~
@@ -192,8 +332,12 @@ zero, ``dmp_hard`` bit ``i`` is ``b_i`` with unused bits zero, and
 
 The averages are read one cycle after ``cpr_valid`` and written ten cycles
 later, because the 40-bit difference, rounding and sum of the ``M4`` update
-each take two stages. The held scale and ``esn0`` are read and written in one
-stage.
+each take two stages. The product ``R0 C`` is formed from two 16-bit partial
+products and one 32-bit sum in the two stages ahead of the first square
+root. The held scale and ``esn0`` are read and written in one stage, and the
+held amplitude in another, four cycles earlier, where the second square root
+delivers ``a``. Symbols of one carrier are at least 16 cycles apart, so
+each symbol sees the values written by the previous one.
 
 .. list-table::
    :header-rows: 1
@@ -208,14 +352,6 @@ stage.
    * - ``EST``
      - 0x00004088
      - ``SHIFT`` 8, ``FLOOR`` 8, ``M2MIN`` 64
-
-Not built yet
-~~~~~~~~~~~~~
-
-Decisions and LLRs for 8-PSK and 16-APSK are not built, and those symbols
-leave with zero LLRs and hard bits. The estimator uses ``k_a = 1`` for every
-modulation, which is wrong for 16-APSK, where the radicand must be scaled by
-``1 / (2 - k_a)`` from ``ctx_shadow_apsk``.
 
 Square root and reciprocal
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

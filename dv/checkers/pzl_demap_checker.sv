@@ -77,14 +77,31 @@ module pzl_demap_checker #(
     return (llr == '0) || (llr[PZL_LLR_W-1] == hard);
   endfunction
 
+  function automatic int used_llrs(input logic [1:0] modulation);
+    case (modulation)
+      PZL_MOD_BPSK: return 1;
+      PZL_MOD_QPSK: return 2;
+      PZL_MOD_8PSK: return 3;
+      default:      return 4;
+    endcase
+  endfunction
+
+  function automatic logic fields_valid(input logic [23:0] llr, input logic [3:0] hard, input logic [1:0] modulation);
+    logic valid;
+    valid = 1'b1;
+    for (int index = 0; index < PZL_NUM_LLR; index++) begin
+      if (index < used_llrs(modulation)) begin
+        valid &= llr_consistent(llr[index*PZL_LLR_W+:PZL_LLR_W], hard[index]);
+      end else begin
+        valid &= (llr[index*PZL_LLR_W+:PZL_LLR_W] == '0) && !hard[index];
+      end
+    end
+    return valid;
+  endfunction
+
   pzl_demap_llr_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dmp_valid |-> (dmp_mod == PZL_MOD_QPSK) ? (dmp_llr[23:12] == '0 && dmp_hard[3:2] == '0
-                                               && llr_consistent(dmp_llr[5:0], dmp_hard[0])
-                                               && llr_consistent(dmp_llr[11:6], dmp_hard[1]))
-                : (dmp_mod == PZL_MOD_BPSK) ? (dmp_llr[23:6] == '0 && dmp_hard[3:1] == '0
-                                               && llr_consistent(dmp_llr[5:0], dmp_hard[0]))
-                : (dmp_llr == '0 && dmp_hard == '0))
+    dmp_valid |-> fields_valid(dmp_llr, dmp_hard, dmp_mod))
   else $error("pzl_demap: LLR fields 0x%06h hard 0x%0h inconsistent for MOD %0d", dmp_llr, dmp_hard, dmp_mod);
 
 endmodule

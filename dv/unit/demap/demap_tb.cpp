@@ -4,7 +4,9 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <complex>
 #include <random>
+#include <vector>
 
 #include "Vpzl_demap.h"
 #include "demap_ref.h"
@@ -24,6 +26,44 @@ constexpr uint32_t kEstReset = 0x00004088;
 constexpr uint32_t kScaleReset = 0x00000200;
 constexpr double kNominal = 8192.0;
 
+constexpr double kPi = 3.14159265358979323846;
+
+// EN 302 307-1 clause 5.4, indexed by the label read as a binary number with b0 first
+const int kPsk8Angle[8] = {1, 0, 4, 5, 2, 7, 3, 6};                                  // units of 45 degrees
+const int kApskAngle[16] = {3, -3, 9, -9, 1, -1, 11, -11, 5, -5, 7, -7, 3, -3, 9, -9};  // units of 15 degrees
+
+struct Ring {
+  double gamma = 0.0;
+  double inner = 0.0;
+  double outer = 0.0;
+  double ka = 1.0;
+  uint64_t constants = 0;
+};
+
+Ring ring_of(double gamma) {
+  Ring ring;
+  ring.gamma = gamma;
+  ring.inner = 2.0 / std::sqrt(1.0 + 3.0 * gamma * gamma);
+  ring.outer = gamma * ring.inner;
+  ring.ka = (4.0 * std::pow(ring.inner, 4) + 12.0 * std::pow(ring.outer, 4)) / 16.0;
+  auto q214 = [](double value) { return static_cast<uint64_t>(std::lround(value * 16384.0)) & 0xFFFF; };
+  ring.constants = q214(ring.inner) | (q214(ring.outer) << 16) | (q214(1.0 / (2.0 - ring.ka)) << 32);
+  return ring;
+}
+
+int bits_of(int mod) { return mod == 0 ? 1 : (mod == 1 ? 2 : (mod == 2 ? 3 : 4)); }
+
+// label with bit i of the hard field as b_i, constellation of unit energy for 16-APSK radii inner and outer
+std::complex<double> point_of(int mod, int hard, double inner, double outer) {
+  int count = bits_of(mod);
+  int index = 0;
+  for (int bit = 0; bit < count; ++bit) index = (index << 1) | ((hard >> bit) & 1);
+  if (mod == 0) return {index ? -1.0 : 1.0, 0.0};
+  if (mod == 1) return std::polar(1.0, kPi / 4 + kPi / 2 * std::vector<int>{0, 3, 1, 2}[index]);
+  if (mod == 2) return std::polar(1.0, kPi / 4 * kPsk8Angle[index]);
+  return std::polar(index >= 12 ? inner : outer, kPi / 12 * kApskAngle[index]);
+}
+
 struct Expected {
   uint64_t due;
   int slot;
@@ -37,6 +77,10 @@ struct Expected {
   double float_esn0;
   double float_signal;
   double float_noise;
+  int16_t z_i;
+  int16_t z_q;
+  uint32_t llr_scale;
+  demap_ref::DemapRef::Carrier scale_state;
 };
 
 struct Signal {
@@ -44,6 +88,7 @@ struct Signal {
   double noise = 0.0;
   int mod = 1;
   bool raw = false;
+  Ring ring = ring_of(2.7);
 };
 
 class Bench {
@@ -113,17 +158,10 @@ class Bench {
       return 0;
     }
     std::normal_distribution<double> gauss(0.0, signal.noise);
-    int bits = static_cast<int>(rng_() % 4);
-    double i_level = (bits & 1) ? -1.0 : 1.0;
-    double q_level = (bits & 2) ? -1.0 : 1.0;
-    if (signal.mod == 0) {
-      bits &= 1;
-      *z_i = quantize(signal.amplitude * i_level + gauss(rng_));
-      *z_q = quantize(gauss(rng_));
-    } else {
-      *z_i = quantize(signal.amplitude * i_level / std::sqrt(2.0) + gauss(rng_));
-      *z_q = quantize(signal.amplitude * q_level / std::sqrt(2.0) + gauss(rng_));
-    }
+    int bits = static_cast<int>(rng_() % (1u << bits_of(signal.mod)));
+    std::complex<double> point = signal.amplitude * point_of(signal.mod, bits, signal.ring.inner, signal.ring.outer);
+    *z_i = quantize(point.real() + gauss(rng_));
+    *z_q = quantize(point.imag() + gauss(rng_));
     return bits;
   }
 
@@ -131,7 +169,13 @@ class Bench {
     static const int kMods[] = {0, 1, 1, 1, 2, 3};
     int mod = kMods[rng_() % 6];
     shadow_cfg_[slot] = 1u | (static_cast<uint32_t>(mod) << 1) | (rng_() & 0xF8);
-    if ((rng_() % 4) == 0) shadow_apsk_[slot] = (static_cast<uint64_t>(rng_()) << 16) ^ rng_();
+    uint32_t choice = rng_() % 4;
+    if (choice == 0) {
+      shadow_apsk_[slot] = (static_cast<uint64_t>(rng_()) << 16) ^ rng_();
+    } else if (choice == 1) {
+      signals_[slot].ring = ring_of(1.0 + 7.0 * (rng_() % 1000) / 1000.0);
+      shadow_apsk_[slot] = signals_[slot].ring.constants;
+    }
     signals_[slot].mod = mod;
   }
 
@@ -204,6 +248,10 @@ class Bench {
       expected.float_esn0 = float_esn0_[pending_slot_];
       expected.float_signal = float_signal_[pending_slot_];
       expected.float_noise = float_noise_[pending_slot_];
+      expected.z_i = pending_i_;
+      expected.z_q = pending_q_;
+      expected.llr_scale = pending_scale_;
+      expected.scale_state = ref_.carrier(pending_slot_);
       queue_.push_back(expected);
     }
     if (direct >= 0) ref_.direct_apply(direct, shadow_cfg_[direct], shadow_apsk_[direct]);
@@ -260,20 +308,98 @@ class Bench {
         double signal_p2 = expected.float_signal / 16384.0;
         double noise_p2 = expected.float_noise / 16384.0;
         double m4_noise = 3.0 * 16.0 * std::sqrt(256.0 / 24.0) / (2.0 * signal_p2 * noise_p2);
-        double tolerance_db =
-            10.0 * std::log10(1.0 + 3.0 * (1.0 + ratio) / 8192.0 + m4_noise + 1.0 / signal_p2 + 2.0 / (256.0 * ratio));
+        // The 16-APSK radicand is (2 - k_a) of the PSK one, so its relative errors grow by 1 / (2 - k_a).
+        double ka_gain = 1.0 / (2.0 - float_ka_[expected.slot]);
+        double tolerance_db = 10.0 * std::log10(1.0 + ka_gain * (3.0 * (1.0 + ratio) / 8192.0 + m4_noise + 1.0 / signal_p2) +
+                                                2.0 / (256.0 * ratio));
         if (std::fabs(readback_db - float_db) > tolerance_db) {
           std::printf("slot %d readback %.3f dB, floating-point estimate %.3f dB\n", expected.slot, readback_db, float_db);
           ++float_mismatches_;
         }
       }
-      if (expected.out.mod <= 1) {
-        ++decided_;
-        if (static_cast<int>(expected.out.hard) != expected.bits) ++hard_errors_;
-      }
+      check_float_llr(expected);
+      ++decided_;
+      if (static_cast<int>(expected.out.hard) != expected.bits) ++hard_errors_;
     } else if (top_->dmp_valid) {
       fail("unexpected token");
     }
+  }
+
+  // Max-log LLR in double precision over every point, with the scale that the symbol used (G, H, a, j) and
+  // the radii of its constants. The design rounds each projection to half an LSB, rounds the difference
+  // to one LSB and truncates K SCALE and F, so the bound is half an LLR step, plus the per-LSB LLR gain
+  // times the difference error (1 LSB for 8-PSK, 2 + 2 rho + A 2^-13 LSB for 16-APSK), plus 2^-12 of the
+  // value and one LSB of K SCALE >> 14.
+  void check_float_llr(const Expected& expected) {
+    const auto& state = expected.scale_state;
+    int mod = static_cast<int>(state.mod);
+    double scale = (expected.llr_scale & 0xFFFF) / 256.0;
+    double gain = std::ldexp(static_cast<double>(state.hold_gain), static_cast<int>(state.hold_exp) - 33);
+    double amplitude = std::ldexp(static_cast<double>(state.hold_amp), 1 - static_cast<int>(state.hold_pairs));
+    double inner = (state.apsk & 0xFFFF) / 16384.0;
+    double outer = ((state.apsk >> 16) & 0xFFFF) / 16384.0;
+    if (mod <= 1) amplitude = 1.0;
+    double noise = amplitude / gain;
+    if (gain == 0.0) return;
+    std::complex<double> z(expected.z_i, expected.z_q);
+    int count = bits_of(mod);
+    double error_lsb = mod <= 1 ? 0.0 : (mod == 2 ? 1.0 : 2.0 + 2.0 * std::max(inner, outer) + amplitude / 8192.0);
+    const double constants[4] = {65536.0, 46341.0, 32768.0, 32768.0};
+    double product = constants[mod] * (expected.llr_scale & 0xFFFF) / 16384.0;
+    double truncation = product > 0.0 ? 1.0 / product : 0.0;
+    for (int bit = 0; bit < count; ++bit) {
+      double best[2] = {1e300, 1e300};
+      for (int label = 0; label < (1 << count); ++label) {
+        double distance = std::norm(z - amplitude * point_of(mod, label, inner, outer));
+        int value = (label >> bit) & 1;
+        best[value] = std::min(best[value], distance);
+      }
+      double natural = (best[1] - best[0]) / noise;
+      double steps = natural * scale;
+      double per_lsb = 2.0 * gain * scale;
+      double tolerance = 0.5 + per_lsb * error_lsb + std::fabs(steps) * (std::ldexp(1.0, -12) + truncation) + 1e-6;
+      double clamped = std::min(std::max(steps, -32.0), 31.0);
+      int raw = static_cast<int>((expected.out.llr >> (6 * bit)) & 0x3F);
+      int hardware = raw >= 32 ? raw - 64 : raw;
+      ++float_llr_compared_[mod][bit];
+      if (std::fabs(hardware - clamped) > tolerance) {
+        ++float_llr_mismatches_;
+        if (float_llr_mismatches_ <= 10) {
+          std::printf("slot %d mod %d bit %d z (%d, %d): LLR %d, floating-point max-log %.3f, tolerance %.3f\n",
+                      expected.slot, mod, bit, expected.z_i, expected.z_q, hardware, steps, tolerance);
+        }
+      }
+      int hard = static_cast<int>((expected.out.hard >> bit) & 1);
+      if (std::fabs(natural) > 2.0 * gain * error_lsb + 1e-9 && hard != (natural < 0.0 ? 1 : 0)) {
+        ++float_hard_mismatches_;
+        if (float_hard_mismatches_ <= 10) {
+          std::printf("slot %d mod %d bit %d z (%d, %d): hard %d, floating-point LLR %.3f\n", expected.slot, mod, bit,
+                      expected.z_i, expected.z_q, hard, natural);
+        }
+      }
+      if (std::fabs(steps) > tolerance + 1.0) ++float_llr_decisive_[mod][bit];
+    }
+  }
+
+ public:
+  uint64_t float_llr_mismatches() const { return float_llr_mismatches_; }
+  uint64_t float_hard_mismatches() const { return float_hard_mismatches_; }
+
+  int float_llr_report() const {
+    int failures = 0;
+    for (int mod = 0; mod < 4; ++mod) {
+      for (int bit = 0; bit < bits_of(mod); ++bit) {
+        if (float_llr_compared_[mod][bit] == 0 || float_llr_decisive_[mod][bit] == 0) {
+          std::printf("floating-point LLR: MOD %d bit %d not covered\n", mod, bit);
+          ++failures;
+        }
+      }
+    }
+    std::printf("floating-point LLR: %llu outside the bound, %llu hard decisions against it\n",
+                static_cast<unsigned long long>(float_llr_mismatches_),
+                static_cast<unsigned long long>(float_hard_mismatches_));
+    if (float_llr_mismatches_ != 0 || float_hard_mismatches_ != 0) ++failures;
+    return failures;
   }
 
   void fail(const char* what) {
@@ -286,6 +412,8 @@ class Bench {
     enabled_[slot] = true;
     needs_first_[slot] = true;
     shadow_cfg_[slot] = 1u | (static_cast<uint32_t>(signal.mod) << 1);
+    shadow_apsk_[slot] = signal.ring.constants;
+    float_ka_[slot] = signal.mod == 3 ? signal.ring.ka : 1.0;
   }
 
   void direct_apply_all() {
@@ -319,6 +447,10 @@ class Bench {
   uint64_t quiet_until_ = 0;
   uint64_t float_compared_ = 0;
   uint64_t float_mismatches_ = 0;
+  uint64_t float_llr_compared_[4][4] = {};
+  uint64_t float_llr_decisive_[4][4] = {};
+  uint64_t float_llr_mismatches_ = 0;
+  uint64_t float_hard_mismatches_ = 0;
   bool compare_float_ = false;
   uint32_t shadow_cfg_[kCarriers];
   uint64_t shadow_apsk_[kCarriers];
@@ -346,6 +478,7 @@ class Bench {
   double float_esn0_[kCarriers] = {};
   double float_signal_[kCarriers] = {};
   double float_noise_[kCarriers] = {};
+  double float_ka_[kCarriers] = {};
 
   // floating-point M2M4 on the same symbols, as the readback sees it (averages through the previous symbol)
   bool float_update(int slot, int16_t z_i, int16_t z_q, bool first) {
@@ -353,7 +486,7 @@ class Bench {
     bool valid = float_count_[slot] >= 64;
     if (valid) {
       double m2 = float_m2_[slot];
-      double radicand = std::max(2.0 * m2 * m2 - float_m4_[slot], 0.0);
+      double radicand = std::max(2.0 * m2 * m2 - float_m4_[slot], 0.0) / (2.0 - float_ka_[slot]);
       double signal = std::sqrt(radicand);
       double noise = std::max(m2 - signal, m2 / 256.0);
       float_esn0_[slot] = signal / noise;
@@ -378,44 +511,79 @@ class Bench {
   uint64_t float_mismatches() const { return float_mismatches_; }
 };
 
-// the Es/N0 readback must converge to the true value, independent of the reference
-int run_estimator() {
-  Bench bench(11);
-  const double esn0_db[8] = {3.0, 6.0, 10.0, 15.0, 3.0, 8.0, 12.0, 20.0};
-  const double level[8] = {1.0, 1.0, 1.0, 1.0, 0.5, 2.0, 0.25, 1.0};
+struct Setup {
+  int mod;
+  double esn0_db;
+  double level;
+  double gamma;
+};
+
+// The Es/N0 readback must converge to the true value, independent of the reference. On 16-APSK the ring
+// pattern of the symbols in the averaging window adds noise to M4, which biases the mean estimate at high
+// Es/N0 in the floating-point M2M4 as well, so 16-APSK is held to the floating-point mean instead.
+int run_estimator(const char* name, uint32_t seed, const Setup (&setups)[8], double hard_limit, bool check_level) {
+  Bench bench(seed);
   for (int slot = 0; slot < kCarriers; ++slot) {
+    const Setup& setup = setups[slot % 8];
     Signal signal;
-    signal.mod = (slot % 8 == 5) ? 0 : 1;
-    signal.amplitude = kNominal * level[slot % 8];
-    signal.noise = signal.amplitude * std::pow(10.0, -esn0_db[slot % 8] / 20.0) / std::sqrt(2.0);
+    signal.mod = setup.mod;
+    signal.amplitude = kNominal * setup.level;
+    signal.noise = signal.amplitude * std::pow(10.0, -setup.esn0_db / 20.0) / std::sqrt(2.0);
+    signal.ring = ring_of(setup.gamma);
     bench.enable(slot, signal);
   }
-  bench.compare_float();
+  if (check_level) bench.compare_float();
   bench.direct_apply_all();
   int failures = 0;
   double average_db[kCarriers] = {};
+  double float_db[kCarriers] = {};
   int samples = 0;
   for (int cycle = 0; cycle < 400000 * kRunScale; ++cycle) {
     bench.step(false);
     if (cycle >= 20000 * kRunScale && cycle % 997 == 0) {
       ++samples;
-      for (int slot = 0; slot < kCarriers; ++slot) average_db[slot] += 10.0 * std::log10(bench.readback(slot) / 256.0);
+      for (int slot = 0; slot < kCarriers; ++slot) {
+        average_db[slot] += 10.0 * std::log10(bench.readback(slot) / 256.0);
+        float_db[slot] += 10.0 * std::log10(bench.float_esn0(slot));
+      }
     }
   }
   bench.drain();
   for (int slot = 0; slot < kCarriers; ++slot) {
+    const Setup& setup = setups[slot % 8];
     average_db[slot] /= samples;
-    std::printf("estimator slot %d Es/N0 %.1f dB, mean estimate %.2f dB\n", slot, esn0_db[slot % 8], average_db[slot]);
-    if (std::fabs(average_db[slot] - esn0_db[slot % 8]) > 0.5) ++failures;
+    float_db[slot] /= samples;
+    std::printf("%s slot %d MOD %d ring %.2f Es/N0 %.1f dB, mean estimate %.2f dB, floating point %.2f dB\n", name,
+                slot, setup.mod, setup.gamma, setup.esn0_db, average_db[slot], float_db[slot]);
+    if (!check_level) continue;
+    if (setup.mod == 3 ? std::fabs(average_db[slot] - float_db[slot]) > 0.2 : std::fabs(average_db[slot] - setup.esn0_db) > 0.5) {
+      ++failures;
+    }
   }
-  std::printf("estimator: readback against floating point on %llu tokens, %llu outside the resolution bound\n",
+  std::printf("%s: readback against floating point on %llu tokens, %llu outside the resolution bound\n", name,
               static_cast<unsigned long long>(bench.float_compared()),
               static_cast<unsigned long long>(bench.float_mismatches()));
-  if (bench.float_mismatches() != 0 || bench.float_compared() == 0) ++failures;
-  std::printf("estimator: %llu tokens checked, %llu hard errors in %llu decisions\n",
+  if (check_level && (bench.float_mismatches() != 0 || bench.float_compared() == 0)) ++failures;
+  std::printf("%s: floating-point LLR, %llu outside the bound, %llu hard decisions against it\n", name,
+              static_cast<unsigned long long>(bench.float_llr_mismatches()),
+              static_cast<unsigned long long>(bench.float_hard_mismatches()));
+  if (bench.float_llr_mismatches() != 0 || bench.float_hard_mismatches() != 0) ++failures;
+  double hard_rate = static_cast<double>(bench.hard_errors()) / std::max<uint64_t>(bench.decided(), 1);
+  std::printf("%s: %llu tokens checked, %llu hard errors in %llu decisions\n", name,
               static_cast<unsigned long long>(bench.checked()), static_cast<unsigned long long>(bench.hard_errors()),
               static_cast<unsigned long long>(bench.decided()));
+  if (hard_rate > hard_limit) {
+    std::printf("%s: hard error rate %.2e above %.2e\n", name, hard_rate, hard_limit);
+    ++failures;
+  }
   return failures;
+}
+
+// noiseless-grade symbols on every modulation and ring ratio decide without error
+int run_hard() {
+  const Setup setups[8] = {{0, 35.0, 1.0, 2.7},  {1, 35.0, 1.0, 2.7},  {2, 35.0, 1.0, 2.7},  {3, 35.0, 1.0, 2.0},
+                           {3, 35.0, 1.0, 2.57}, {3, 35.0, 1.0, 3.15}, {3, 35.0, 1.0, 5.0},  {3, 35.0, 1.0, 7.0}};
+  return run_estimator("hard", 5, setups, 0.0, false);
 }
 
 int run_random(uint32_t seed) {
@@ -423,10 +591,11 @@ int run_random(uint32_t seed) {
   std::mt19937 rng(seed * 13 + 3);
   for (int slot = 0; slot < kCarriers; ++slot) {
     Signal signal;
-    signal.mod = static_cast<int>(rng() % 2);
+    signal.mod = static_cast<int>(rng() % 4);
     signal.amplitude = kNominal * (0.05 + 3.0 * (rng() % 1000) / 1000.0);
     signal.noise = signal.amplitude * (rng() % 1000) / 1000.0;
     signal.raw = (slot % 8 == 7);
+    signal.ring = ring_of(1.0 + 7.0 * (rng() % 1000) / 1000.0);
     bench.enable(slot, signal);
   }
   bench.direct_apply_all();
@@ -434,14 +603,20 @@ int run_random(uint32_t seed) {
   bench.drain();
   std::printf("random: %llu tokens checked, %llu used the estimate\n", static_cast<unsigned long long>(bench.checked()),
               static_cast<unsigned long long>(bench.estimates_used()));
-  return bench.estimates_used() == 0 ? 1 : 0;
+  return (bench.estimates_used() == 0 ? 1 : 0) + bench.float_llr_report();
 }
 
 }  // namespace
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  int failures = run_estimator();
+  const Setup psk[8] = {{1, 3.0, 1.0, 2.7},  {1, 6.0, 1.0, 2.7}, {1, 10.0, 1.0, 2.7},  {1, 15.0, 1.0, 2.7},
+                        {1, 3.0, 0.5, 2.7},  {0, 8.0, 2.0, 2.7}, {1, 12.0, 0.25, 2.7}, {1, 20.0, 1.0, 2.7}};
+  const Setup points[8] = {{2, 6.0, 1.0, 2.7},   {2, 12.0, 0.5, 2.7},  {2, 18.0, 1.5, 2.7},  {3, 10.0, 1.0, 2.57},
+                           {3, 14.0, 1.0, 3.15}, {3, 18.0, 0.5, 2.85}, {3, 12.0, 1.5, 5.0},  {3, 20.0, 1.0, 7.5}};
+  int failures = run_estimator("estimator", 11, psk, 1.0, true);
+  failures += run_estimator("points", 12, points, 1.0, true);
+  failures += run_hard();
   failures += run_random(21);
   failures += run_random(22);
   if (failures != 0) {

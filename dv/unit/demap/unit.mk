@@ -5,6 +5,7 @@ DEMAP_TEST_SOURCES := \
 	rtl/pzl_sqrt.v \
 	rtl/pzl_recip.v \
 	rtl/pzl_demap_est.v \
+	rtl/pzl_demap_metric.v \
 	rtl/pzl_demap.v \
 	dv/checkers/pzl_demap_checker.sv
 
