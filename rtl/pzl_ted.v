@@ -54,7 +54,9 @@ module pzl_ted (
   localparam GAIN_KI_MANT_LSB = GAIN_KP_SHIFT_LSB + PZL_GAIN_SHIFT_W;
   localparam GAIN_KI_SHIFT_LSB = GAIN_KI_MANT_LSB + PZL_GAIN_MANT_W;
   localparam [PZL_TPULL_W-1:0] TPULL_RESET = PZL_TPULL_RESET[PZL_TPULL_W-1:0];
-  localparam NORM_W = 1 + SLOT_W + 2 * SAMPLE_W + TLOOP_W + PZL_TPULL_W + PZL_SCNT_W;
+  localparam MODE_W = 2;
+  localparam NORM_W = 1 + SLOT_W + MODE_W + SAMPLE_W + TLOOP_W + PZL_TPULL_W + PZL_SCNT_W;
+  localparam [MODE_W-1:0] MODE_RESET = PZL_CFG_RESET[PZL_CFG_MU_LSB+:MODE_W];
   localparam [NUM_CARRIERS-1:0] ONE_HOT_BASE = {{(NUM_CARRIERS - 1) {1'b0}}, 1'b1};
 
   input wire clk;
@@ -69,7 +71,7 @@ module pzl_ted (
   input wire signed [PZL_DATA_W-1:0] itp_i;
   input wire signed [PZL_DATA_W-1:0] itp_q;
 
-  // mu and rho_min select and clamp the normalizer, which is a delay for every mode in this release
+  // only the MU field of CFG and the low half of RHO_MIN are read here
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [REG_W*NUM_CARRIERS-1:0] ctx_shadow_cfg;
   input wire [REG_W-1:0] ctx_rho_min;
@@ -136,6 +138,7 @@ module pzl_ted (
   // active configuration
   reg [TLOOP_W-1:0] active_tloop[0:NUM_CARRIERS-1];
   reg [PZL_TPULL_W-1:0] active_tpull[0:NUM_CARRIERS-1];
+  reg [MODE_W-1:0] active_mode[0:NUM_CARRIERS-1];
   reg [NUM_CARRIERS-1:0] restart;
 
   wire symbol_s0 = valid_s0 & ontime_s0;
@@ -160,6 +163,13 @@ module pzl_ted (
   wire [PZL_TPULL_W-1:0] tpull_s0 = apply_s0 ? shadow_tpull_s0 : active_tpull[slot_s0];
   wire start_s0 = first_s0 | restart[slot_s0];
 
+  // value 3 of the MU field behaves as mu = 1
+  wire [MODE_W-1:0] shadow_mode_s0 = ctx_shadow_cfg[slot_s0*REG_W+PZL_CFG_MU_LSB+:MODE_W];
+  wire [MODE_W-1:0] mode_field_s0 = apply_s0 ? shadow_mode_s0 : active_mode[slot_s0];
+  wire mode_zero_s0 = mode_field_s0 == PZL_MU_ZERO;
+  wire mode_minus1_s0 = mode_field_s0 == PZL_MU_MINUS1;
+  wire [MODE_W-1:0] mode_s0 = (mode_zero_s0 | mode_minus1_s0) ? mode_field_s0 : PZL_MU_PLUS1;
+
   assign ted_applied_valid = load_s0;
   assign ted_applied_slot  = slot_s0;
 
@@ -169,6 +179,7 @@ module pzl_ted (
       for (carrier = 0; carrier < NUM_CARRIERS; carrier = carrier + 1) begin
         active_tloop[carrier] <= TLOOP_RESET;
         active_tpull[carrier] <= TPULL_RESET;
+        active_mode[carrier]  <= MODE_RESET;
       end
     end else begin
       for (carrier = 0; carrier < NUM_CARRIERS; carrier = carrier + 1) begin
@@ -180,6 +191,7 @@ module pzl_ted (
             ctx_shadow_tloop[carrier*REG_W+PZL_GAIN_KP_MANT_LSB+:PZL_GAIN_MANT_W]
           };
           active_tpull[carrier] <= ctx_shadow_tpull[carrier*PZL_TPULL_W+:PZL_TPULL_W];
+          active_mode[carrier]  <= ctx_shadow_cfg[carrier*REG_W+PZL_CFG_MU_LSB+:MODE_W];
         end
       end
 
@@ -210,6 +222,7 @@ module pzl_ted (
   reg mid_clear_s1;
   reg apply_s1;
   reg [SLOT_W-1:0] slot_s1;
+  reg [MODE_W-1:0] mode_s1;
   reg [PZL_SCNT_W-1:0] target_s1;
   reg signed [PZL_DATA_W-1:0] i_s1;
   reg signed [PZL_DATA_W-1:0] q_s1;
@@ -236,6 +249,7 @@ module pzl_ted (
   always @(posedge clk) begin
     if (symbol_s0) begin
       mid_clear_s1 <= first_s0;
+      mode_s1      <= mode_s0;
       target_s1    <= scnt_s0 + CORR_OFFSET;
       i_s1         <= i_s0;
       q_s1         <= q_s0;
@@ -279,12 +293,120 @@ module pzl_ted (
       .ted_lock        (ted_lock)
   );
 
-  // normalizer slot
+  // normalizer inputs, held for tokens of the other modes
+  reg cordic_valid_s1;
+  reg recip_valid_s1;
+  reg direct_valid_s1;
+  reg signed [PZL_DATA_W-1:0] cordic_i_s1;
+  reg signed [PZL_DATA_W-1:0] cordic_q_s1;
+  reg signed [PZL_DATA_W-1:0] recip_i_s1;
+  reg signed [PZL_DATA_W-1:0] recip_q_s1;
+  reg [PZL_TED_RHO_W-1:0] recip_rho_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cordic_valid_s1 <= 1'b0;
+      recip_valid_s1  <= 1'b0;
+      direct_valid_s1 <= 1'b0;
+    end else begin
+      cordic_valid_s1 <= symbol_s0 & mode_zero_s0;
+      recip_valid_s1  <= symbol_s0 & mode_minus1_s0;
+      direct_valid_s1 <= symbol_s0 & ~mode_zero_s0 & ~mode_minus1_s0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (symbol_s0 && mode_zero_s0) begin
+      cordic_i_s1 <= i_s0;
+      cordic_q_s1 <= q_s0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (symbol_s0 && mode_minus1_s0) begin
+      recip_i_s1   <= i_s0;
+      recip_q_s1   <= q_s0;
+      recip_rho_s1 <= ctx_rho_min[PZL_TED_RHO_W-1:0];
+    end
+  end
+
+  // mu = 0
+  wire cordic_valid_s20;
+  wire signed [PZL_DATA_W-1:0] cordic_i_s20;
+  wire signed [PZL_DATA_W-1:0] cordic_q_s20;
+
+  pzl_cordic #(
+      .DATA_W    (PZL_DATA_W),
+      .ITERATIONS(PZL_TED_CORDIC_ITER),
+      .VEC_FRAC  (PZL_TED_CORDIC_VFRAC),
+      .ROT_W     (PZL_TED_CORDIC_ROT_W),
+      .ROT_FRAC  (PZL_TED_CORDIC_RFRAC),
+      .ROT_START (PZL_TED_CORDIC_START)
+  ) u_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cordic_valid_s1),
+      .in_i     (cordic_i_s1),
+      .in_q     (cordic_q_s1),
+      .out_valid(cordic_valid_s20),
+      .out_i    (cordic_i_s20),
+      .out_q    (cordic_q_s20)
+  );
+
+  // mu = -1
+  wire recip_valid_s20;
+  wire signed [PZL_DATA_W-1:0] recip_i_s20;
+  wire signed [PZL_DATA_W-1:0] recip_q_s20;
+
+  pzl_ted_norm_recip u_norm_recip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (recip_valid_s1),
+      .in_i     (recip_i_s1),
+      .in_q     (recip_q_s1),
+      .in_rho   (recip_rho_s1),
+      .out_valid(recip_valid_s20),
+      .out_i    (recip_i_s20),
+      .out_q    (recip_q_s20)
+  );
+
+  // mu = 1
+  reg [PZL_TED_NORM_LAT-1:1] direct_valid;
+  wire [PZL_TED_NORM_LAT-1:0] direct_load = {direct_valid, direct_valid_s1};
+  wire [SAMPLE_W*(PZL_TED_NORM_LAT+1)-1:0] direct_pipe;
+
+  assign direct_pipe[0+:SAMPLE_W] = {i_s1, q_s1};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      direct_valid <= {(PZL_TED_NORM_LAT - 1) {1'b0}};
+    end else begin
+      direct_valid <= direct_load[PZL_TED_NORM_LAT-2:0];
+    end
+  end
+
+  generate
+    for (stage = 0; stage < PZL_TED_NORM_LAT; stage = stage + 1) begin : g_direct
+      reg [SAMPLE_W-1:0] sample_q;
+
+      always @(posedge clk) begin
+        if (direct_load[stage]) begin
+          sample_q <= direct_pipe[stage*SAMPLE_W+:SAMPLE_W];
+        end
+      end
+
+      assign direct_pipe[(stage+1)*SAMPLE_W+:SAMPLE_W] = sample_q;
+    end
+  endgenerate
+
+  wire [SAMPLE_W-1:0] direct_s20 = direct_pipe[PZL_TED_NORM_LAT*SAMPLE_W+:SAMPLE_W];
+
+  // side data through the normalizer slot
   reg [PZL_TED_NORM_STAGES-1:0] norm_valid;
   reg [NORM_W-1:0] norm_data[0:PZL_TED_NORM_STAGES-1];
 
   wire [NORM_W-1:0] norm_data_s1 = {
-    start_s1, slot_s1, i_s1, q_s1, mid_i_s1, mid_q_s1, tloop_s1, tpull_s1, target_s1
+    start_s1, slot_s1, mode_s1, mid_i_s1, mid_q_s1, tloop_s1, tpull_s1, target_s1
   };
 
   always @(posedge clk or negedge rst_n) begin
@@ -314,11 +436,25 @@ module pzl_ted (
   wire valid_s20 = norm_valid[PZL_TED_NORM_STAGES-2];
   wire [SLOT_W-1:0] slot_s20 = norm_data[PZL_TED_NORM_STAGES-2][NORM_W-2-:SLOT_W];
 
+  // normalizer output select
+  reg [SAMPLE_W-1:0] norm_s21;
+
+  always @(posedge clk) begin
+    if (valid_s20) begin
+      if (cordic_valid_s20) begin
+        norm_s21 <= {cordic_i_s20, cordic_q_s20};
+      end else if (recip_valid_s20) begin
+        norm_s21 <= {recip_i_s20, recip_q_s20};
+      end else begin
+        norm_s21 <= direct_s20;
+      end
+    end
+  end
+
   wire valid_s21 = norm_valid[PZL_TED_NORM_STAGES-1];
   wire start_s21;
   wire [SLOT_W-1:0] slot_s21;
-  wire signed [PZL_DATA_W-1:0] norm_i_s21;
-  wire signed [PZL_DATA_W-1:0] norm_q_s21;
+  wire [MODE_W-1:0] mode_s21;
   wire signed [PZL_DATA_W-1:0] mid_i_s21;
   wire signed [PZL_DATA_W-1:0] mid_q_s21;
   wire [TLOOP_W-1:0] tloop_s21;
@@ -326,8 +462,11 @@ module pzl_ted (
   wire [PZL_SCNT_W-1:0] target_s21;
 
   assign {
-    start_s21, slot_s21, norm_i_s21, norm_q_s21, mid_i_s21, mid_q_s21, tloop_s21, tpull_s21, target_s21
+    start_s21, slot_s21, mode_s21, mid_i_s21, mid_q_s21, tloop_s21, tpull_s21, target_s21
   } = norm_data[PZL_TED_NORM_STAGES-1];
+
+  wire signed [PZL_DATA_W-1:0] norm_i_s21 = norm_s21[SAMPLE_W-1:PZL_DATA_W];
+  wire signed [PZL_DATA_W-1:0] norm_q_s21 = norm_s21[PZL_DATA_W-1:0];
 
   // previous normalized interpolant, read and written at the normalizer output
   wire [SAMPLE_W-1:0] prev_read_s21;
@@ -354,6 +493,7 @@ module pzl_ted (
   reg valid_s22;
   reg start_s22;
   reg [SLOT_W-1:0] slot_s22;
+  reg [MODE_W-1:0] mode_s22;
   reg signed [PZL_TED_DIFF_W-1:0] diff_i_s22;
   reg signed [PZL_TED_DIFF_W-1:0] diff_q_s22;
   reg signed [PZL_DATA_W-1:0] mid_i_s22;
@@ -374,6 +514,7 @@ module pzl_ted (
     if (valid_s21) begin
       start_s22  <= start_s21;
       slot_s22   <= slot_s21;
+      mode_s22   <= mode_s21;
       diff_i_s22 <= start_s21 ? {PZL_TED_DIFF_W{1'b0}} : diff_i_s21;
       diff_q_s22 <= start_s21 ? {PZL_TED_DIFF_W{1'b0}} : diff_q_s21;
       mid_i_s22  <= mid_i_s21;
@@ -388,6 +529,7 @@ module pzl_ted (
   reg valid_s23;
   reg start_s23;
   reg [SLOT_W-1:0] slot_s23;
+  reg [MODE_W-1:0] mode_s23;
   reg signed [PZL_TED_PROD_W-1:0] prod_i_s23;
   reg signed [PZL_TED_PROD_W-1:0] prod_q_s23;
   reg [TLOOP_W-1:0] tloop_s23;
@@ -406,6 +548,7 @@ module pzl_ted (
     if (valid_s22) begin
       start_s23  <= start_s22;
       slot_s23   <= slot_s22;
+      mode_s23   <= mode_s22;
       prod_i_s23 <= diff_i_s22 * mid_i_s22;
       prod_q_s23 <= diff_q_s22 * mid_q_s22;
       tloop_s23  <= tloop_s22;
@@ -414,23 +557,29 @@ module pzl_ted (
     end
   end
 
-  // product sum, low part with the rounding half first
-  localparam [PZL_TED_U_LOW_W-1:0] U_HALF = 1 << (PZL_TED_U_SHIFT - 1);
+  // product sum, low part with the rounding half of the mode first
+  localparam [PZL_TED_U_LOW_W-1:0] U_HALF_MU1 = 1 << (PZL_TED_U_SHIFT_MU1 - 1);
+  localparam [PZL_TED_U_LOW_W-1:0] U_HALF_MU0 = 1 << (PZL_TED_U_SHIFT_MU0 - 1);
+  localparam [PZL_TED_U_LOW_W-1:0] U_HALF_MUM1 = 1 << (PZL_TED_U_SHIFT_MUM1 - 1);
 
   reg valid_s24;
   reg start_s24;
   reg [SLOT_W-1:0] slot_s24;
+  reg [MODE_W-1:0] mode_s24;
   reg [PZL_TED_U_CARRY_W-1:0] carry_s24;
+  reg [PZL_TED_U_FRAC_W-1:0] frac_s24;
   reg signed [PZL_TED_U_HIGH_W-1:0] high_i_s24;
   reg signed [PZL_TED_U_HIGH_W-1:0] high_q_s24;
   reg [TLOOP_W-1:0] tloop_s24;
   reg [PZL_TPULL_W-1:0] tpull_s24;
   reg [PZL_SCNT_W-1:0] target_s24;
 
-  wire [PZL_TED_U_LOW_W-1:0] low_i_s23 = {{PZL_TED_U_CARRY_W{1'b0}}, prod_i_s23[PZL_TED_U_SHIFT-1:0]};
-  wire [PZL_TED_U_LOW_W-1:0] low_q_s23 = {{PZL_TED_U_CARRY_W{1'b0}}, prod_q_s23[PZL_TED_U_SHIFT-1:0]};
+  wire [PZL_TED_U_LOW_W-1:0] low_i_s23 = {{PZL_TED_U_CARRY_W{1'b0}}, prod_i_s23[PZL_TED_U_SPLIT-1:0]};
+  wire [PZL_TED_U_LOW_W-1:0] low_q_s23 = {{PZL_TED_U_CARRY_W{1'b0}}, prod_q_s23[PZL_TED_U_SPLIT-1:0]};
+  wire [PZL_TED_U_LOW_W-1:0] u_half_s23 = (mode_s23 == PZL_MU_ZERO) ? U_HALF_MU0
+      : ((mode_s23 == PZL_MU_MINUS1) ? U_HALF_MUM1 : U_HALF_MU1);
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [PZL_TED_U_LOW_W-1:0] low_s23 = low_i_s23 + low_q_s23 + U_HALF;
+  wire [PZL_TED_U_LOW_W-1:0] low_s23 = low_i_s23 + low_q_s23 + u_half_s23;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
@@ -445,24 +594,36 @@ module pzl_ted (
     if (valid_s23) begin
       start_s24  <= start_s23;
       slot_s24   <= slot_s23;
-      carry_s24  <= low_s23[PZL_TED_U_LOW_W-1:PZL_TED_U_SHIFT];
-      high_i_s24 <= prod_i_s23[PZL_TED_PROD_W-1:PZL_TED_U_SHIFT];
-      high_q_s24 <= prod_q_s23[PZL_TED_PROD_W-1:PZL_TED_U_SHIFT];
+      mode_s24   <= mode_s23;
+      carry_s24  <= low_s23[PZL_TED_U_LOW_W-1:PZL_TED_U_SPLIT];
+      frac_s24   <= low_s23[PZL_TED_U_SPLIT-1:PZL_TED_U_SHIFT_MU1];
+      high_i_s24 <= prod_i_s23[PZL_TED_PROD_W-1:PZL_TED_U_SPLIT];
+      high_q_s24 <= prod_q_s23[PZL_TED_PROD_W-1:PZL_TED_U_SPLIT];
       tloop_s24  <= tloop_s23;
       tpull_s24  <= tpull_s23;
       target_s24 <= target_s23;
     end
   end
 
-  // high part and saturation
+  // high part, shift of the mode and saturation
   localparam [PZL_TED_U_W-1:0] U_MAX = {1'b0, {(PZL_TED_U_W - 1) {1'b1}}};
   localparam [PZL_TED_U_W-1:0] U_MIN = {1'b1, {(PZL_TED_U_W - 1) {1'b0}}};
+  localparam U_EXT_W = PZL_TED_U_SUM_W - PZL_TED_U_HIGH_W;
+  localparam U_MU0_W = PZL_TED_U_SHIFT_MUM1 - PZL_TED_U_SHIFT_MU0;
 
   wire [PZL_TED_U_SUM_W-1:0] carry_wide_s24 = {{(PZL_TED_U_SUM_W - PZL_TED_U_CARRY_W) {1'b0}}, carry_s24};
-  wire signed [PZL_TED_U_SUM_W-1:0] sum_s24 = {high_i_s24[PZL_TED_U_HIGH_W-1], high_i_s24}
-      + {high_q_s24[PZL_TED_U_HIGH_W-1], high_q_s24} + $signed(carry_wide_s24);
-  wire sum_high_s24 = ~sum_s24[PZL_TED_U_SUM_W-1] & (|sum_s24[PZL_TED_U_SUM_W-2:PZL_TED_U_W-1]);
-  wire sum_low_s24 = sum_s24[PZL_TED_U_SUM_W-1] & ~(&sum_s24[PZL_TED_U_SUM_W-2:PZL_TED_U_W-1]);
+  wire signed [PZL_TED_U_SUM_W-1:0] sum_s24 = {{U_EXT_W{high_i_s24[PZL_TED_U_HIGH_W-1]}}, high_i_s24}
+      + {{U_EXT_W{high_q_s24[PZL_TED_U_HIGH_W-1]}}, high_q_s24} + $signed(carry_wide_s24);
+  wire sum_sign_s24 = sum_s24[PZL_TED_U_SUM_W-1];
+  wire [PZL_TED_U_WIDE_W-1:0] wide_mu1_s24 = {sum_s24, frac_s24};
+  wire [PZL_TED_U_WIDE_W-1:0] wide_mu0_s24 = {
+    {(PZL_TED_U_FRAC_W - U_MU0_W) {sum_sign_s24}}, sum_s24, frac_s24[PZL_TED_U_FRAC_W-1-:U_MU0_W]
+  };
+  wire [PZL_TED_U_WIDE_W-1:0] wide_mum1_s24 = {{PZL_TED_U_FRAC_W{sum_sign_s24}}, sum_s24};
+  wire [PZL_TED_U_WIDE_W-1:0] wide_s24 = (mode_s24 == PZL_MU_ZERO) ? wide_mu0_s24
+      : ((mode_s24 == PZL_MU_MINUS1) ? wide_mum1_s24 : wide_mu1_s24);
+  wire wide_high_s24 = ~wide_s24[PZL_TED_U_WIDE_W-1] & (|wide_s24[PZL_TED_U_WIDE_W-2:PZL_TED_U_W-1]);
+  wire wide_low_s24 = wide_s24[PZL_TED_U_WIDE_W-1] & ~(&wide_s24[PZL_TED_U_WIDE_W-2:PZL_TED_U_W-1]);
 
   reg valid_s25;
   reg start_s25;
@@ -484,7 +645,7 @@ module pzl_ted (
     if (valid_s24) begin
       start_s25  <= start_s24;
       slot_s25   <= slot_s24;
-      u_s25      <= sum_high_s24 ? U_MAX : (sum_low_s24 ? U_MIN : sum_s24[PZL_TED_U_W-1:0]);
+      u_s25      <= wide_high_s24 ? U_MAX : (wide_low_s24 ? U_MIN : wide_s24[PZL_TED_U_W-1:0]);
       tloop_s25  <= tloop_s24;
       tpull_s25  <= tpull_s24;
       target_s25 <= target_s24;

@@ -10,8 +10,31 @@ modified Gardner detector
 
 where ``n(x)`` is the normalizer selected by ``CFG.MU``, updates the
 carrier's PI loop filter and timing lock detector, returns one correction to
-the interpolator and passes ``x_k`` on as a symbol token. For mu = 1, ``n(x)``
-is ``x`` and the detector is the original Gardner detector.
+the interpolator and passes ``x_k`` on as a symbol token. The normalizers are
+scaled so that ``n(x) = x`` at the nominal magnitude ``A_NOM`` = 8192:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 76
+
+   * - ``CFG.MU``
+     - mu
+     - ``n(x)``
+   * - 0 or 3
+     - 1
+     - ``x``, the original Gardner detector
+   * - 1
+     - 0
+     - ``A_NOM * x / |x|``
+   * - 2
+     - -1
+     - ``A_NOM^2 * x / max(|x|^2, R)`` with the clamp ``R`` from ``RHO_MIN``
+
+A zero interpolant gives ``n(0) = 0`` in every mode. The modified detectors
+(mu = 0 and -1) have an unbiased S-curve, but mu = 0 suffers self-noise when
+the envelope is not constant [Gappmair, Cioni, Corazza and Koudelka,
+"Symbol-Timing Recovery with Modified Gardner Detectors"]. Mu = 1 is
+therefore recommended for 16-APSK, and it is the reset value of ``CFG.MU``.
 
 Every value below is an integer. Interpolants are Q1.15, corrections are
 signed Q2.30 in input samples, so 1.0 is ``2^30``. ``floor`` rounds towards
@@ -57,10 +80,10 @@ Per-carrier state
      - 1
      - 0
      - Timing lock, exported on ``ted_lock[c]``
-   * - ``TLOOP``, ``TPULL``
-     - 26, 24
+   * - ``TLOOP``, ``TPULL``, ``MU``
+     - 26, 24, 2
      - kept
-     - Active copy of the ``TLOOP`` fields and of ``TPULL``
+     - Active copy of the ``TLOOP`` fields, of ``TPULL`` and of ``CFG.MU``
 
 The first on-time interpolant after ``itp_first`` is the carrier's *first
 symbol*. It is processed with every state at its value on first. The
@@ -69,51 +92,157 @@ interpolant's ``MID`` is then 0. If ``itp_first`` arrives on a mid
 interpolant instead, that mid interpolant is stored and the next on-time
 interpolant is the first symbol and carries ``ted_first``.
 
-Reset sets ``LOCK`` to 0 and the active copy to the register reset values.
-The other states have no reset, because the first symbol never reads them.
-``ctx_direct_apply[c]`` also clears ``LOCK`` of carrier ``c``, so a carrier
-that is enabled again does not show the lock of its previous run.
+Reset sets ``LOCK`` to 0 and the active copy to the register reset values
+(``MU`` = 0, mu = 1). The other states have no reset, because the first
+symbol never reads them. ``ctx_direct_apply[c]`` also clears ``LOCK`` of
+carrier ``c``, so a carrier that is enabled again does not show the lock of
+its previous run.
 
 Configuration
 ~~~~~~~~~~~~~
 
-Every on-time interpolant reads ``TLOOP`` and ``TPULL`` from the active copy
-at entry, in the cycle after its ``itp_valid``, and uses those values
-through the whole pipeline. An on-time interpolant with ``itp_apply`` loads
-the active copy from ``ctx_shadow_tloop`` and ``ctx_shadow_tpull`` in that
-cycle, which is the cycle of ``ted_applied_valid``, and is itself processed
-with the new values. ``ctx_direct_apply`` loads the flagged carriers at the
-clock edge that ends the cycle. Reserved bits of ``TLOOP`` are ignored.
+Every on-time interpolant reads ``TLOOP``, ``TPULL`` and ``MU`` from the
+active copy at entry, in the cycle after its ``itp_valid``, and uses those
+values through the whole pipeline. An on-time interpolant with ``itp_apply``
+loads the active copy from ``ctx_shadow_tloop``, ``ctx_shadow_tpull`` and the
+``MU`` field of ``ctx_shadow_cfg`` in that cycle, which is the cycle of
+``ted_applied_valid``, and is itself processed with the new values.
+``ctx_direct_apply`` loads the flagged carriers at the clock edge that ends
+the cycle. Reserved bits of ``TLOOP`` are ignored.
 
-The global register ``TLOCK`` is sampled for each on-time interpolant in the
-same entry cycle and travels with it. ``CFG.MU`` and ``RHO_MIN`` will be
-read and carried the same way once the normalizers are in place, and a
-``CFG.MU`` value of 3 will then be treated as 0 (mu = 1).
+The global registers ``TLOCK`` and ``RHO_MIN`` are sampled for each on-time
+interpolant in the same entry cycle and travel with it. Bits ``[31:16]`` of
+``RHO_MIN`` are ignored.
+
+A change of ``MU`` needs no restart. ``PREV`` still holds ``n(x)`` of the
+old mode, so the first difference after the change mixes the two
+normalizers, and the following symbols use the new mode only.
 
 Normalizer
 ~~~~~~~~~~
 
 The normalizer sits between entry and the detector and is 20 stages deep
-for every mode, so the correction latency does not depend on mu. In this
-release the slot is a plain delay and every mode uses ``n(x) = x``. The
-mu = 0 and mu = -1 normalizers will go into the same slot with outputs
-scaled to ``A_NOM`` at the nominal level:
+for every mode, so the correction latency does not depend on mu. The
+on-time interpolant enters ``pzl_cordic`` (mu = 0) or
+``pzl_ted_norm_recip`` (mu = -1) from the entry register, and both return
+their result after 19 stages. The last stage selects the result of the
+token's mode, or the delayed ``x`` for mu = 1. Each normalizer takes only
+the tokens of its own mode. Its inputs and stage registers hold for every
+other token.
+
+mu = 0
+^^^^^^
+
+The vector is folded into the right half-plane and shifted up so that its
+larger component fills the range. Sixteen CORDIC iterations in vectoring
+mode bring ``(X, Y)`` onto the real axis. In the same stages, the opposite
+micro-rotations turn a gain-compensated start vector ``(P, Q)``, which then
+ends at ``A_NOM * x / |x|``. With ``x = (i, q)``:
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 86
+   :widths: 16 70 14
 
-   * - ``CFG.MU``
-     - ``n(x)``
-   * - 0 (mu = 1)
-     - ``x``
-   * - 1 (mu = 0)
-     - ``A_NOM * x / |x|``, from ``pzl_cordic``
-   * - 2 (mu = -1)
-     - ``A_NOM^2 * x / max(|x|^2, RHO_MIN * 2^12)``, from ``pzl_recip``
+   * - Value
+     - Definition
+     - Width
+   * - ``a``, ``b``
+     - ``(-i, -q)`` if ``i < 0``, else ``(i, q)``
+     - 17
+   * - ``L``
+     - The largest integer in ``[0, 16]`` with ``a * 2^L < 2^16`` and
+       ``-2^16 <= b * 2^L < 2^16``
+     - 5, unsigned
+   * - ``X_0``, ``Y_0``
+     - ``a * 2^(L+6)``, ``b * 2^(L+6)``
+     - 25
+   * - ``P_0``, ``Q_0``
+     - ``-C`` if ``i < 0``, else ``C``, and 0
+     - 25
+   * - ``n_i``, ``n_q``
+     - ``floor((P_16 + 2^9) / 2^10)``, ``floor((Q_16 + 2^9) / 2^10)``, or
+       0 for both if ``i`` and ``q`` are 0
+     - 16
 
-``RHO_MIN`` holds the clamp of ``|x|^2`` in units of ``2^12``. The reset value
-``0x400`` clamps at half the nominal amplitude.
+Iteration ``k`` runs from 0 to 15, with ``s_k = 1`` if ``Y_k >= 0`` and
+``s_k = -1`` otherwise:
+
+``X_(k+1) = X_k + s_k * floor(Y_k / 2^k)``
+
+``Y_(k+1) = Y_k - s_k * floor(X_k / 2^k)``
+
+``P_(k+1) = P_k - s_k * floor(Q_k / 2^k)``
+
+``Q_(k+1) = Q_k + s_k * floor(P_k / 2^k)``
+
+The start value ``C`` = 5094007 is ``A_NOM * 2^10 / K`` rounded to the
+nearest integer, where ``K`` = 1.6467603 is the CORDIC gain of 16
+iterations. No value exceeds its width. ``|n_i|`` and ``|n_q|`` are at most
+``A_NOM``, and each rail is within 1 LSB of ``A_NOM * x / |x|`` for every
+non-zero input, the smallest magnitudes and full scale included.
+
+mu = -1
+^^^^^^^
+
+``|x|^2`` is clamped from below at ``R``, normalized to ``[2^31, 2^32)`` and
+inverted with a table seed and one Newton-Raphson step. The reciprocal
+multiplies ``x`` and the normalizing shift is undone with rounding and
+saturation:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 70 14
+
+   * - Value
+     - Definition
+     - Width
+   * - ``P``
+     - ``i^2 + q^2``
+     - 32, unsigned
+   * - ``R``
+     - ``RHO_MIN[15:0] * 2^12``
+     - 28, unsigned
+   * - ``D``
+     - ``max(P, R)``
+     - 32, unsigned
+   * - ``z``
+     - Number of leading zeros of ``D`` as a 32-bit word, 0 to 31
+     - 5, unsigned
+   * - ``M``
+     - ``D * 2^z``
+     - 32, unsigned
+   * - ``j``
+     - ``floor(M / 2^23) - 256``
+     - 8, unsigned
+   * - ``T_j``
+     - ``floor((2^27 + 513 + 2j) / (1026 + 4j))``
+     - 17, unsigned
+   * - ``m``
+     - ``floor(M / 2^14)``
+     - 18, unsigned
+   * - ``c``
+     - ``2^18 - floor(m * T_j / 2^17)``
+     - 18, unsigned
+   * - ``r``
+     - ``floor(T_j * c / 2^17)``
+     - 17, unsigned
+   * - ``n_i``, ``n_q``
+     - ``sat_16(floor((i * r * 2^z + 2^21) / 2^22))``, the same with ``q``,
+       or 0 for both if ``i`` and ``q`` are 0
+     - 16
+
+``T_j`` is ``2^26 / (513 + 2j)`` rounded to the nearest integer, the
+reciprocal of the middle of table interval ``j``, and the table is a
+constant computed at elaboration. ``r`` approximates ``2^48 / M`` and lies in
+``[2^16, 2^17)``. Each rail is within 1 LSB of ``sat_16(A_NOM^2 * x /
+max(|x|^2, R))`` for every non-zero input and every ``RHO_MIN``. A zero
+input gives 0 even when ``RHO_MIN`` is 0, where ``D`` would be 0.
+
+``R`` is a squared magnitude in units of ``2^12`` LSB^2. The reset value
+``0x400`` gives ``R = 2^22 = A_NOM^2 / 16``, so the clamp acts below ``|x| =
+A_NOM / 4`` = 2048, where ``|n|`` reaches its largest value of 32768 and the
+rails just saturate. A smaller ``RHO_MIN`` lets ``n`` saturate for small
+samples, and ``RHO_MIN`` = 0 removes the clamp.
 
 Detector
 ~~~~~~~~
@@ -140,9 +269,13 @@ rail, with ``m`` the mid interpolant:
      - 32
      - per rail
    * - ``u``
-     - ``sat_18(floor((p_i + p_q + 2^12) / 2^13))``
+     - ``sat_18(floor((p_i + p_q + 2^(U-1)) / 2^U))``
      - 18
-     - ``2^13`` is ``A_NOM^2``
+     - 
+
+The shift ``U`` is 13 for mu = 1, 15 for mu = 0 and 16 for mu = -1. The two
+extra shifts bring the slope of ``u`` at the nominal level close to that of
+mu = 1 (see Gain setting), so one set of gains suits every mode.
 
 ``PREV`` is then replaced by ``n(x_k)``. The first symbol therefore has
 ``u = 0``. A positive ``u`` means the interpolants are early.
@@ -152,8 +285,7 @@ Loop filter
 
 ``TLOOP`` holds the proportional gain ``Kp = KP_MANT * 2^-(KP_SHIFT + 8)`` and
 the integral gain ``Ki = KI_MANT * 2^-(KI_SHIFT + 8)``, both in input samples
-per unit of ``u / A_NOM^2``. ``TPULL`` is the integrator range in Q2.30.
-
+per unit of ``u * 2^-13``. ``TPULL`` is the integrator range in Q2.30.
 .. list-table::
    :header-rows: 1
    :widths: 14 64 8 14
@@ -204,7 +336,7 @@ Gain setting
 ~~~~~~~~~~~~
 
 The loop is a second-order loop in which the correction acts on two
-interpolant periods per symbol. With ``Kd`` the slope of ``E[u] / A_NOM^2``
+interpolant periods per symbol. With ``Kd`` the slope of ``E[u] * 2^-13``
 per input sample of timing error, the gains for loop bandwidth ``BLT``
 (normalized to the symbol rate) and damping ``zeta`` are
 
@@ -214,27 +346,65 @@ per input sample of timing error, the gains for loop bandwidth ``BLT``
 
 ``Ki = 4 theta^2 / (2 Kd (1 + 2 zeta theta + theta^2))``
 
-and ``Kd = S / sps``, where ``sps`` is the number of input samples per symbol
-(2 ``STEP``) and ``S`` is the slope per symbol. For mu = 1 and a unit-energy
-constellation at ``A_NOM`` after the matched filter of the same set, ``S``
-depends only on the roll-off:
+and ``Kd = S * (A / A_NOM)^(1 + mu) / sps``, where ``A`` is the actual
+amplitude of a unit-energy constellation after the matched filter of the
+same set, ``sps`` is the number of input samples per symbol (2 ``STEP``) and
+``S`` is the slope per symbol at ``A_NOM``. Under mu = -1 the slope does not
+depend on the level as long as the samples stay above the clamp. ``S``
+depends on mu, the roll-off and, for the modified detectors, the
+constellation:
 
 .. list-table::
    :header-rows: 1
+   :widths: 12 28 15 15 15 15
 
-   * - Roll-off
+   * - mu
+     - Constellation
      - 0.05
      - 0.10
      - 0.20
      - 0.35
-   * - ``S``
+   * - 1
+     - every one
      - 0.138
      - 0.305
      - 0.630
      - 1.081
+   * - 0
+     - QPSK, 8-PSK
+     - 0.34
+     - 0.36
+     - 0.40
+     - 0.46
+   * - 0
+     - 16-APSK
+     - 0.22
+     - 0.24
+     - 0.30
+     - 0.37
+   * - 0
+     - BPSK
+     - 0.64
+     - 0.64
+     - 0.64
+     - 0.65
+   * - -1
+     - QPSK, 8-PSK, 16-APSK
+     - 0.32
+     - 0.32
+     - 0.32
+     - 0.33
+   * - -1
+     - BPSK
+     - 0.61
+     - 0.60
+     - 0.56
+     - 0.52
 
-``S`` scales with the square of the actual amplitude. Over ``BLT`` from 1e-4
-to 1e-2 at 2.2 to 4 samples per symbol and ``zeta`` = 0.707, ``Kp`` lies
+The values for mu = 0 and -1 include the extra detector shifts and come from
+the mean of ``u`` over random noise-free symbols at timing offsets of
++-0.01 symbol, so their last digit is uncertain. Over ``BLT`` from 1e-4 to
+1e-2 at 2.2 to 4 samples per symbol and ``zeta`` = 0.707, ``Kp`` lies
 between 2.7e-4 and 0.38 (``KP_SHIFT`` 1 to 11) and ``Ki`` between 3.6e-8 and
 5.1e-3 (``KI_SHIFT`` 7 to 24), with the mantissa chosen in ``[128, 255]``.
 Quantization of the integrator adds no measurable jitter in this range,
@@ -243,7 +413,9 @@ because even the smallest ``inc`` per unit of ``u`` is more than a thousand
 
 The reset value of ``TLOOP`` is ``0x0FC3058F`` (``KP_MANT`` 143, ``KP_SHIFT`` 5,
 ``KI_MANT`` 195, ``KI_SHIFT`` 15), which gives ``BLT`` = 1e-3 and ``zeta`` =
-0.707 for the reset configuration (roll-off 0.10 at 4 samples per symbol).
+0.707 for the reset configuration (mu = 1, roll-off 0.10 at 4 samples per
+symbol). With QPSK the same value gives a bandwidth about 18% higher under
+mu = 0 and about 5% higher under mu = -1.
 
 Timing lock
 ~~~~~~~~~~~
@@ -356,3 +528,4 @@ Registers
    * - ``RHO_MIN``
      - ``0x00000400``
      - ``[15:0]`` clamp of ``|x|^2`` for mu = -1, in units of ``2^12``
+       LSB^2 of Q1.15, so the reset value is ``A_NOM^2 / 16``

@@ -150,6 +150,72 @@ module pzl_ted_loop_checker #(
 
 endmodule
 
+module pzl_ted_norm_checker #(
+    parameter DATA_W = 16,
+    parameter NOM_LOG2 = 13
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic cordic_load,
+    input logic recip_load,
+    input logic signed [DATA_W-1:0] cordic_i_s1,
+    input logic signed [DATA_W-1:0] cordic_q_s1,
+    input logic signed [DATA_W-1:0] recip_i_s1,
+    input logic signed [DATA_W-1:0] recip_q_s1,
+    input logic valid_s20,
+    input logic cordic_valid_s20,
+    input logic recip_valid_s20,
+    input logic signed [DATA_W-1:0] cordic_i_s20,
+    input logic signed [DATA_W-1:0] cordic_q_s20,
+    input logic valid_s21,
+    input logic [1:0] mode_s21
+);
+
+  `include "pzl_defs.vh"
+
+  localparam signed [DATA_W-1:0] NOMINAL = 1 << NOM_LOG2;
+
+  // operand isolation
+  property cordic_inputs_held;
+    @(posedge clk) disable iff (!rst_n)
+      !cordic_load |=> $stable(cordic_i_s1) && $stable(cordic_q_s1);
+  endproperty
+  assert property (cordic_inputs_held)
+  else $error("pzl_ted: mu = 0 normalizer input changed for a token of another mode");
+
+  property recip_inputs_held;
+    @(posedge clk) disable iff (!rst_n)
+      !recip_load |=> $stable(recip_i_s1) && $stable(recip_q_s1);
+  endproperty
+  assert property (recip_inputs_held)
+  else $error("pzl_ted: mu = -1 normalizer input changed for a token of another mode");
+
+  // normalizer results line up with the token
+  property result_with_token;
+    @(posedge clk) disable iff (!rst_n)
+      (cordic_valid_s20 || recip_valid_s20) |-> valid_s20 && !(cordic_valid_s20 && recip_valid_s20);
+  endproperty
+  assert property (result_with_token)
+  else $error("pzl_ted: normalizer result without its token or from both normalizers");
+
+  property result_of_mode;
+    @(posedge clk) disable iff (!rst_n)
+      valid_s21 |-> ((mode_s21 == PZL_MU_ZERO) == $past(cordic_valid_s20))
+          && ((mode_s21 == PZL_MU_MINUS1) == $past(recip_valid_s20));
+  endproperty
+  assert property (result_of_mode)
+  else $error("pzl_ted: normalizer result does not match the mode of its token");
+
+  property cordic_bounded;
+    @(posedge clk) disable iff (!rst_n)
+      cordic_valid_s20 |-> cordic_i_s20 <= NOMINAL && cordic_i_s20 >= -NOMINAL
+          && cordic_q_s20 <= NOMINAL && cordic_q_s20 >= -NOMINAL;
+  endproperty
+  assert property (cordic_bounded)
+  else $error("pzl_ted: mu = 0 output (%0d, %0d) beyond A_NOM", cordic_i_s20, cordic_q_s20);
+
+endmodule
+
 bind pzl_ted pzl_ted_checker #(
     .NUM_CARRIERS(NUM_CARRIERS)
 ) u_pzl_ted_checker (
@@ -217,4 +283,25 @@ bind pzl_ted_loop pzl_ted_loop_checker #(
     .valid_s30     (valid_s30),
     .integ_next_s30(integ_next_s30),
     .limit_s30     (limit_s30)
+);
+
+bind pzl_ted pzl_ted_norm_checker #(
+    .DATA_W  (PZL_DATA_W),
+    .NOM_LOG2(PZL_TED_NOM_LOG2)
+) u_pzl_ted_norm_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .cordic_load     (symbol_s0 && mode_zero_s0),
+    .recip_load      (symbol_s0 && mode_minus1_s0),
+    .cordic_i_s1     (cordic_i_s1),
+    .cordic_q_s1     (cordic_q_s1),
+    .recip_i_s1      (recip_i_s1),
+    .recip_q_s1      (recip_q_s1),
+    .valid_s20       (valid_s20),
+    .cordic_valid_s20(cordic_valid_s20),
+    .recip_valid_s20 (recip_valid_s20),
+    .cordic_i_s20    (cordic_i_s20),
+    .cordic_q_s20    (cordic_q_s20),
+    .valid_s21       (valid_s21),
+    .mode_s21        (mode_s21)
 );

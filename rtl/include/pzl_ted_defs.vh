@@ -8,15 +8,42 @@ localparam PZL_TED_CORR_LAT    = 30;
 // correction target, L_T = ceil(PZL_TED_CORR_SPAN / N)
 localparam PZL_TED_CORR_SPAN   = 48;
 
-// detector
-localparam PZL_TED_DIFF_W      = PZL_DATA_W + 1;
-localparam PZL_TED_PROD_W      = 32;
-localparam PZL_TED_U_W         = 18;
-localparam PZL_TED_U_SHIFT     = 13;
-localparam PZL_TED_U_HIGH_W    = PZL_TED_PROD_W - PZL_TED_U_SHIFT;
-localparam PZL_TED_U_CARRY_W   = 2;
-localparam PZL_TED_U_LOW_W     = PZL_TED_U_SHIFT + PZL_TED_U_CARRY_W;
-localparam PZL_TED_U_SUM_W     = PZL_TED_U_HIGH_W + 1;
+// normalizers, A_NOM = 2^PZL_TED_NOM_LOG2
+localparam PZL_TED_NOM_LOG2     = 13;
+localparam PZL_TED_NORM_LAT     = PZL_TED_NORM_STAGES - 1;
+localparam PZL_TED_RHO_W        = 16;
+
+// mu = 0 cordic, start value round(A_NOM * 2^ROT_FRAC / K) for 16 iterations
+localparam PZL_TED_CORDIC_ITER  = 16;
+localparam PZL_TED_CORDIC_VFRAC = 6;
+localparam PZL_TED_CORDIC_ROT_W = 25;
+localparam PZL_TED_CORDIC_RFRAC = 10;
+localparam PZL_TED_CORDIC_START = 5094007;
+
+// mu = -1 reciprocal
+localparam PZL_TED_RHO_SHIFT    = 12;
+localparam PZL_TED_POW_W        = 32;
+localparam PZL_TED_ZCOUNT_W     = 5;
+localparam PZL_TED_SEED_INDEX_W = 8;
+localparam PZL_TED_SEED_W       = 17;
+localparam PZL_TED_MANT_W       = 18;
+localparam PZL_TED_RECIP_FRAC   = 17;
+localparam PZL_TED_RECIP_SCALE  = 22;
+
+// detector, u = (p_i + p_q) / 2^shift with the shift per mode
+localparam PZL_TED_DIFF_W       = PZL_DATA_W + 1;
+localparam PZL_TED_PROD_W       = 32;
+localparam PZL_TED_U_W          = 18;
+localparam PZL_TED_U_SHIFT_MU1  = 13;
+localparam PZL_TED_U_SHIFT_MU0  = 15;
+localparam PZL_TED_U_SHIFT_MUM1 = 16;
+localparam PZL_TED_U_SPLIT      = PZL_TED_U_SHIFT_MUM1;
+localparam PZL_TED_U_FRAC_W     = PZL_TED_U_SPLIT - PZL_TED_U_SHIFT_MU1;
+localparam PZL_TED_U_HIGH_W     = PZL_TED_PROD_W - PZL_TED_U_SPLIT;
+localparam PZL_TED_U_CARRY_W    = 2;
+localparam PZL_TED_U_LOW_W      = PZL_TED_U_SPLIT + PZL_TED_U_CARRY_W;
+localparam PZL_TED_U_SUM_W      = PZL_TED_U_HIGH_W + 2;
+localparam PZL_TED_U_WIDE_W     = PZL_TED_U_SUM_W + PZL_TED_U_FRAC_W;
 
 // loop filter
 localparam PZL_TED_GAINS_W     = 2 * (PZL_GAIN_MANT_W + PZL_GAIN_SHIFT_W);

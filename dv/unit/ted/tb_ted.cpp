@@ -1,3 +1,4 @@
+#include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -6,6 +7,7 @@
 #include <vector>
 
 #include "Vpzl_ted.h"
+#include "Vpzl_ted___024root.h"
 #include "verilated.h"
 #include "ted_ref.h"
 
@@ -19,17 +21,29 @@ const int kCarriers = NUM_CARRIERS;
 const int kCorrLatency = 30;
 const int kSymbolLatency = 12;
 const int kAppliedLatency = 1;
+const int kNormLatency = 22;
 const int kCorrSteps = (48 + NUM_CARRIERS - 1) / NUM_CARRIERS;
 const int kDrainCycles = 192;
 const uint32_t kTloopReset = 0x0FC3058F;
 const uint32_t kTpullReset = 0x00418937;
 const uint32_t kTlockReset = 0x000E0C18;
+const uint32_t kCfgReset = 0x00000022;
+const uint32_t kRhoMinReset = 0x00000400;
 const uint64_t kCycles = 400000;
 
 struct ExpectedCorr {
   int slot;
   uint32_t value;
   int target;
+};
+
+struct ExpectedNorm {
+  int slot;
+  int mode;
+  int i;
+  int q;
+  int norm_i;
+  int norm_q;
 };
 
 struct ExpectedSymbol {
@@ -52,7 +66,7 @@ struct Token {
   int q = 0;
 };
 
-enum DataStyle { kSignal, kUniform, kExtreme, kStyles };
+enum DataStyle { kSignal, kUniform, kExtreme, kSmall, kClampEdge, kLogMagnitude, kStyles };
 
 struct Stimulus {
   bool running = false;
@@ -81,6 +95,17 @@ struct Coverage {
   long lock_rises = 0;
   long lock_falls = 0;
   long locked_symbols = 0;
+  long mode_symbols[3] = {0, 0, 0};
+  long mode_field3 = 0;
+  long zero_normalized[3] = {0, 0, 0};
+  long smallest_normalized[3] = {0, 0, 0};
+  long full_scale_normalized[3] = {0, 0, 0};
+  long clamped = 0;
+  long recip_saturated = 0;
+  long rho_zero = 0;
+  long mode_changes_by_apply = 0;
+  long mode_changes_by_direct = 0;
+  long mixed_neighbours = 0;
 };
 
 std::mt19937_64 rng(12345);
@@ -109,6 +134,21 @@ uint32_t random_tpull() {
   return (uint32_t)random_bits(24);
 }
 
+uint32_t random_cfg() {
+  uint32_t field = (uint32_t)random_range(0, 3);
+  return ((uint32_t)random_bits(8) & ~0x18u) | (field << 3);
+}
+
+uint32_t random_rho_min() {
+  double pick = std::uniform_real_distribution<double>(0.0, 1.0)(rng);
+  if (pick < 0.15) return 0;
+  if (pick < 0.25) return 1;
+  if (pick < 0.5) return 0x400;
+  if (pick < 0.6) return 0xFFFF;
+  // the upper half is ignored by the detector
+  return (uint32_t)random_bits(chance(0.2) ? 32 : 16);
+}
+
 uint32_t random_tlock() {
   static const int kAverages[] = {0, 1, 2, 3, 4, 5, 6, 8, 15};
   uint32_t avg = kAverages[random_range(0, 8)];
@@ -135,6 +175,24 @@ void random_sample(int style, bool ontime, int& i, int& q) {
       i = (int)(int16_t)random_bits(16);
       q = (int)(int16_t)random_bits(16);
       break;
+    case kSmall:
+      i = random_range(-3, 3);
+      q = random_range(-3, 3);
+      break;
+    case kClampEdge: {
+      double magnitude = std::uniform_real_distribution<double>(1500.0, 2600.0)(rng);
+      double phase = std::uniform_real_distribution<double>(-M_PI, M_PI)(rng);
+      i = clamp16(lround(magnitude * cos(phase)));
+      q = clamp16(lround(magnitude * sin(phase)));
+      break;
+    }
+    case kLogMagnitude: {
+      double magnitude = exp(std::uniform_real_distribution<double>(0.0, log(46341.0))(rng));
+      double phase = std::uniform_real_distribution<double>(-M_PI, M_PI)(rng);
+      i = clamp16(lround(magnitude * cos(phase)));
+      q = clamp16(lround(magnitude * sin(phase)));
+      break;
+    }
     default: {
       static const int kValues[] = {-32768, -32767, 32767, 0, 1, -1};
       i = kValues[random_range(0, 5)];
@@ -178,6 +236,10 @@ int main(int argc, char** argv) {
   std::vector<Stimulus> stimulus(kCarriers);
   std::vector<uint32_t> shadow_tloop(kCarriers, kTloopReset);
   std::vector<uint32_t> shadow_tpull(kCarriers, kTpullReset);
+  std::vector<uint32_t> shadow_cfg(kCarriers, kCfgReset);
+  std::map<uint64_t, ExpectedNorm> expected_norm;
+  uint32_t rho_min = kRhoMinReset;
+  int last_mode = -1;
   std::vector<bool> lock_visible(kCarriers, false);
   std::map<uint64_t, ExpectedCorr> expected_corr;
   std::map<uint64_t, ExpectedSymbol> expected_symbol;
@@ -202,12 +264,12 @@ int main(int argc, char** argv) {
   dut->itp_valid = 0;
   dut->ctx_direct_apply = 0;
   for (int carrier = 0; carrier < kCarriers; ++carrier) {
-    set_field(dut->ctx_shadow_cfg, carrier * 32, 32, 0x22);
+    set_field(dut->ctx_shadow_cfg, carrier * 32, 32, shadow_cfg[carrier]);
     set_field(dut->ctx_shadow_tloop, carrier * 32, 32, shadow_tloop[carrier]);
     set_field(dut->ctx_shadow_tpull, carrier * 24, 24, shadow_tpull[carrier]);
   }
   dut->ctx_tlock = tlock;
-  dut->ctx_rho_min = 0x400;
+  dut->ctx_rho_min = rho_min;
   dut->eval();
   for (int cycle = 0; cycle < 4; ++cycle) {
     dut->clk = 1;
@@ -226,12 +288,14 @@ int main(int argc, char** argv) {
 
     // global lock register changes at any time
     if (chance(1.0 / 3000)) tlock = random_tlock();
+    if (chance(1.0 / 500)) rho_min = random_rho_min();
 
     // shadow writes of carriers without an apply in flight
     if (chance(1.0 / 200)) {
       int carrier = random_range(0, kCarriers - 1);
       shadow_tloop[carrier] = random_tloop();
       shadow_tpull[carrier] = random_tpull();
+      if (chance(0.5)) shadow_cfg[carrier] = random_cfg();
     }
 
     // restart of an idle carrier with a direct apply
@@ -239,6 +303,7 @@ int main(int argc, char** argv) {
       if (chance(0.7)) {
         shadow_tloop[slot] = random_tloop();
         shadow_tpull[slot] = random_tpull();
+        shadow_cfg[slot] = random_cfg();
       }
       direct_mask |= 1ull << slot;
       stim.running = true;
@@ -257,6 +322,7 @@ int main(int argc, char** argv) {
       if (token.ontime && !token.first && chance(1.0 / 40)) {
         shadow_tloop[slot] = random_tloop();
         shadow_tpull[slot] = random_tpull();
+        if (chance(0.7)) shadow_cfg[slot] = random_cfg();
         token.apply = true;
       }
       if (chance(0.002)) stim.style = random_range(0, kStyles - 1);
@@ -283,9 +349,11 @@ int main(int argc, char** argv) {
     for (int carrier = 0; carrier < kCarriers; ++carrier) {
       set_field(dut->ctx_shadow_tloop, carrier * 32, 32, shadow_tloop[carrier]);
       set_field(dut->ctx_shadow_tpull, carrier * 24, 24, shadow_tpull[carrier]);
+      set_field(dut->ctx_shadow_cfg, carrier * 32, 32, shadow_cfg[carrier]);
     }
     set_field_narrow(dut->ctx_direct_apply, 0, kCarriers, direct_mask);
     dut->ctx_tlock = tlock;
+    dut->ctx_rho_min = rho_min;
     dut->eval();
 
     // the previous token enters with this cycle's registers
@@ -295,10 +363,35 @@ int main(int argc, char** argv) {
         if (previous.first) ++coverage.first_on_mid;
       } else {
         lock_config.load(tlock);
+        int mode_before = model.carrier(previous.slot).mode;
         ted_ref::Symbol symbol =
             model.ontime(previous.slot, previous.first, previous.apply, previous.i, previous.q,
-                         shadow_tloop[previous.slot], shadow_tpull[previous.slot], lock_config);
+                         shadow_tloop[previous.slot], shadow_tpull[previous.slot], shadow_cfg[previous.slot],
+                         rho_min, lock_config);
         uint64_t entry = cycle - 1;
+        expected_norm[entry + kNormLatency] = {previous.slot, symbol.mode, previous.i, previous.q,
+                                               symbol.norm_i, symbol.norm_q};
+        if (previous.apply && symbol.mode != mode_before) ++coverage.mode_changes_by_apply;
+        if (last_mode >= 0 && last_mode != symbol.mode) ++coverage.mixed_neighbours;
+        last_mode = symbol.mode;
+        ++coverage.mode_symbols[symbol.mode];
+        if (symbol.mode == ted_ref::kModePlus1 && ((shadow_cfg[previous.slot] >> 3) & 3) == 3 &&
+            previous.apply) {
+          ++coverage.mode_field3;
+        }
+        bool zero_in = previous.i == 0 && previous.q == 0;
+        bool smallest_in = !zero_in && std::abs(previous.i) <= 1 && std::abs(previous.q) <= 1;
+        bool full_in = previous.i == -32768 || previous.q == -32768 || previous.i == 32767 || previous.q == 32767;
+        coverage.zero_normalized[symbol.mode] += zero_in;
+        coverage.smallest_normalized[symbol.mode] += smallest_in;
+        coverage.full_scale_normalized[symbol.mode] += full_in;
+        if (symbol.mode == ted_ref::kModeMinus1 && !zero_in) {
+          int64_t power = (int64_t)previous.i * previous.i + (int64_t)previous.q * previous.q;
+          coverage.clamped += power < (int64_t)(rho_min & 0xffff) << 12;
+          coverage.recip_saturated += std::abs(symbol.norm_i) == 32767 || symbol.norm_i == -32768 ||
+                                      std::abs(symbol.norm_q) == 32767 || symbol.norm_q == -32768;
+          coverage.rho_zero += (rho_min & 0xffff) == 0;
+        }
         expected_corr[entry + kCorrLatency] = {previous.slot, (uint32_t)(int32_t)symbol.corr,
                                                (previous.scnt + kCorrSteps) & 0xff};
         expected_symbol[entry + kSymbolLatency] = {previous.slot, symbol.first, previous.apply,
@@ -320,7 +413,8 @@ int main(int argc, char** argv) {
     }
     for (int carrier = 0; carrier < kCarriers; ++carrier) {
       if ((direct_mask >> carrier) & 1) {
-        model.direct_apply(carrier, shadow_tloop[carrier], shadow_tpull[carrier]);
+        if (model.carrier(carrier).mode != ted_ref::mode_of(shadow_cfg[carrier])) ++coverage.mode_changes_by_direct;
+        model.direct_apply(carrier, shadow_tloop[carrier], shadow_tpull[carrier], shadow_cfg[carrier]);
         lock_updates.insert({cycle + 1, {carrier, false}});
         ++coverage.direct_applies;
       }
@@ -372,6 +466,22 @@ int main(int argc, char** argv) {
       report(cycle, "unexpected correction");
     }
 
+    // normalizer output
+    auto norm = expected_norm.find(cycle);
+    uint32_t norm_rtl = dut->rootp->pzl_ted__DOT__norm_s21;
+    if (norm != expected_norm.end()) {
+      const ExpectedNorm& want = norm->second;
+      int rtl_i = (int16_t)(norm_rtl >> 16);
+      int rtl_q = (int16_t)(norm_rtl & 0xffff);
+      if (!dut->rootp->pzl_ted__DOT__valid_s21 || rtl_i != want.norm_i || rtl_q != want.norm_q) {
+        char text[200];
+        snprintf(text, sizeof text, "n(x) of slot %d mode %d x (%d, %d) is (%d, %d), expected (%d, %d)", want.slot,
+                 want.mode, want.i, want.q, rtl_i, rtl_q, want.norm_i, want.norm_q);
+        report(cycle, text);
+      }
+      expected_norm.erase(norm);
+    }
+
     // symbol token
     auto symbol = expected_symbol.find(cycle);
     if (symbol != expected_symbol.end()) {
@@ -407,12 +517,29 @@ int main(int argc, char** argv) {
          coverage.prop_saturated, coverage.inc_saturated, coverage.corr_saturated, coverage.integ_clipped);
   printf("lock rises %ld, falls %ld, locked symbols %ld\n", coverage.lock_rises, coverage.lock_falls,
          coverage.locked_symbols);
+  printf("symbols under mu = 1, 0, -1: %ld %ld %ld, field value 3 applied %ld, mixed neighbours %ld\n",
+         coverage.mode_symbols[0], coverage.mode_symbols[1], coverage.mode_symbols[2], coverage.mode_field3,
+         coverage.mixed_neighbours);
+  printf("mode changes by apply %ld, by direct apply %ld\n", coverage.mode_changes_by_apply,
+         coverage.mode_changes_by_direct);
+  printf("zero, smallest, full-scale inputs under mu = 0: %ld %ld %ld, mu = -1: %ld %ld %ld\n",
+         coverage.zero_normalized[1], coverage.smallest_normalized[1], coverage.full_scale_normalized[1],
+         coverage.zero_normalized[2], coverage.smallest_normalized[2], coverage.full_scale_normalized[2]);
+  printf("mu = -1 clamped %ld, saturated %ld, with RHO_MIN 0 %ld\n", coverage.clamped, coverage.recip_saturated,
+         coverage.rho_zero);
 
   // every case must have been reached for the run to count
   const long required[] = {coverage.first_on_mid,   coverage.applies,        coverage.direct_applies,
                            coverage.u_saturated,    coverage.prop_saturated, coverage.inc_saturated,
                            coverage.corr_saturated, coverage.integ_clipped,  coverage.lock_rises,
-                           coverage.lock_falls};
+                           coverage.lock_falls,
+                           coverage.mode_symbols[0], coverage.mode_symbols[1], coverage.mode_symbols[2],
+                           coverage.mode_field3, coverage.mixed_neighbours, coverage.mode_changes_by_apply,
+                           coverage.mode_changes_by_direct,
+                           coverage.zero_normalized[1], coverage.smallest_normalized[1],
+                           coverage.full_scale_normalized[1], coverage.zero_normalized[2],
+                           coverage.smallest_normalized[2], coverage.full_scale_normalized[2],
+                           coverage.clamped, coverage.recip_saturated, coverage.rho_zero};
   for (long count : required) {
     if (count == 0) {
       printf("a required case was not reached\n");

@@ -25,6 +25,94 @@ static inline int64_t sat(int64_t value, int bits) {
   return clip(value, -high - 1, high);
 }
 
+// normalizers of doc/datapath/ted.rst
+const int kModePlus1 = 0;
+const int kModeZero = 1;
+const int kModeMinus1 = 2;
+
+static inline int mode_of(uint32_t cfg) {
+  int field = (cfg >> 3) & 3;
+  return field == 3 ? kModePlus1 : field;
+}
+
+static inline int64_t floor_shift(int64_t value, int shift) { return floor_pow2(value, shift); }
+
+// mu = 0: fold, fill shift, 16 vectoring iterations with the matching rotation
+static inline void norm_cordic(int i, int q, int& out_i, int& out_q) {
+  if (i == 0 && q == 0) {
+    out_i = 0;
+    out_q = 0;
+    return;
+  }
+  const int64_t kStart = 5094007;
+  bool fold = i < 0;
+  int64_t a = fold ? -(int64_t)i : i;
+  int64_t b = fold ? -(int64_t)q : q;
+  int shift = 0;
+  for (int candidate = 0; candidate <= 16; ++candidate) {
+    int64_t scaled_a = a << candidate;
+    int64_t scaled_b = b << candidate;
+    if (scaled_a < (1 << 16) && scaled_b >= -(1 << 16) && scaled_b < (1 << 16)) shift = candidate;
+  }
+  int64_t x = a << (shift + 6);
+  int64_t y = b << (shift + 6);
+  int64_t p = fold ? -kStart : kStart;
+  int64_t r = 0;
+  for (int k = 0; k < 16; ++k) {
+    int64_t s = y >= 0 ? 1 : -1;
+    int64_t x_next = x + s * floor_shift(y, k);
+    int64_t y_next = y - s * floor_shift(x, k);
+    int64_t p_next = p - s * floor_shift(r, k);
+    int64_t r_next = r + s * floor_shift(p, k);
+    x = x_next;
+    y = y_next;
+    p = p_next;
+    r = r_next;
+  }
+  out_i = (int)floor_shift(p + 512, 10);
+  out_q = (int)floor_shift(r + 512, 10);
+}
+
+// mu = -1: clamp, table seed, one newton-raphson step, product and scale
+static inline void norm_recip(int i, int q, uint32_t rho_min, int& out_i, int& out_q) {
+  if (i == 0 && q == 0) {
+    out_i = 0;
+    out_q = 0;
+    return;
+  }
+  uint64_t power = (uint64_t)((int64_t)i * i + (int64_t)q * q);
+  uint64_t clamp = (uint64_t)(rho_min & 0xffff) << 12;
+  uint64_t d = power > clamp ? power : clamp;
+  int z = 0;
+  while (((d << z) & 0x80000000ull) == 0) ++z;
+  uint64_t m_full = d << z;
+  int64_t j = (int64_t)(m_full >> 23) - 256;
+  int64_t t = ((int64_t)1 << 27) + 513 + 2 * j;
+  int64_t seed = t / (1026 + 4 * j);
+  int64_t m = (int64_t)(m_full >> 14);
+  int64_t c = ((int64_t)1 << 18) - floor_pow2((wide)m * seed, 17);
+  int64_t r = floor_pow2((wide)seed * c, 17);
+  auto scale = [&](int x) {
+    wide value = ((wide)x * r) << z;
+    return (int)sat(floor_pow2(value + ((wide)1 << 21), 22), 16);
+  };
+  out_i = scale(i);
+  out_q = scale(q);
+}
+
+static inline void normalize(int mode, int i, int q, uint32_t rho_min, int& out_i, int& out_q) {
+  if (mode == kModeZero) {
+    norm_cordic(i, q, out_i, out_q);
+  } else if (mode == kModeMinus1) {
+    norm_recip(i, q, rho_min, out_i, out_q);
+  } else {
+    out_i = i;
+    out_q = q;
+  }
+}
+
+static inline int u_shift(int mode) { return mode == kModeZero ? 15 : (mode == kModeMinus1 ? 16 : 13); }
+
 struct Gains {
   int kp_mant = 0;
   int kp_shift = 0;
@@ -65,10 +153,14 @@ struct Carrier {
   bool lock = false;
   bool pending_first = false;
   Gains active;
+  int mode = kModePlus1;
 };
 
 struct Symbol {
   bool first;
+  int mode;
+  int norm_i;
+  int norm_q;
   int u;
   int64_t corr;
   int64_t integ;
@@ -89,9 +181,10 @@ class Model {
 
   Carrier& carrier(int index) { return carriers_[index]; }
 
-  void direct_apply(int index, uint32_t tloop, uint32_t tpull) {
+  void direct_apply(int index, uint32_t tloop, uint32_t tpull, uint32_t cfg) {
     Carrier& c = carriers_[index];
     c.active.load(tloop, tpull);
+    c.mode = mode_of(cfg);
     c.lock = false;
     c.pending_first = false;
   }
@@ -104,23 +197,30 @@ class Model {
   }
 
   Symbol ontime(int index, bool first, bool apply, int i, int q, uint32_t shadow_tloop,
-                uint32_t shadow_tpull, const LockConfig& lock_config) {
+                uint32_t shadow_tpull, uint32_t shadow_cfg, uint32_t rho_min, const LockConfig& lock_config) {
     Carrier& c = carriers_[index];
     Symbol out;
     bool start = first || c.pending_first;
     c.pending_first = false;
-    if (apply) c.active.load(shadow_tloop, shadow_tpull);
+    if (apply) {
+      c.active.load(shadow_tloop, shadow_tpull);
+      c.mode = mode_of(shadow_cfg);
+    }
     const Gains& g = c.active;
 
     int mid_i = first ? 0 : c.mid_i;
     int mid_q = first ? 0 : c.mid_q;
 
-    // detector, n(x) = x
-    int64_t d_i = start ? 0 : (int64_t)c.prev_i - i;
-    int64_t d_q = start ? 0 : (int64_t)c.prev_q - q;
-    c.prev_i = i;
-    c.prev_q = q;
-    int64_t u_raw = floor_pow2((wide)(d_i * mid_i + d_q * mid_q) + 4096, 13);
+    // detector
+    int norm_i = 0;
+    int norm_q = 0;
+    normalize(c.mode, i, q, rho_min, norm_i, norm_q);
+    int64_t d_i = start ? 0 : (int64_t)c.prev_i - norm_i;
+    int64_t d_q = start ? 0 : (int64_t)c.prev_q - norm_q;
+    c.prev_i = norm_i;
+    c.prev_q = norm_q;
+    int shift = u_shift(c.mode);
+    int64_t u_raw = floor_pow2((wide)(d_i * mid_i + d_q * mid_q) + ((wide)1 << (shift - 1)), shift);
     int64_t u = sat(u_raw, 18);
 
     // loop filter
@@ -157,6 +257,9 @@ class Model {
     c.lock = lock ? !fall : rise;
 
     out.first = start;
+    out.mode = c.mode;
+    out.norm_i = norm_i;
+    out.norm_q = norm_q;
     out.u = (int)u;
     out.corr = corr;
     out.integ = c.integ;

@@ -4,6 +4,8 @@ TED_TEST_CARRIERS := 8 32
 TED_TEST_SOURCES := \
 	rtl/pzl_clock_gate.v \
 	rtl/pzl_ram_1r1w.v \
+	rtl/pzl_cordic.v \
+	rtl/pzl_ted_norm_recip.v \
 	rtl/pzl_ted_lock.v \
 	rtl/pzl_ted_loop.v \
 	rtl/pzl_ted.v \
@@ -18,7 +20,7 @@ TED_TEST_MAIN := dv/unit/ted/tb_ted.cpp
 unit-ted: $(TED_TEST_SOURCES) $(TED_TEST_MAIN) dv/unit/ted/ted_ref.h
 	@mkdir -p $(TED_TEST_DIR)
 	@for carriers in $(TED_TEST_CARRIERS); do \
-	  $(VERILATOR) --cc --exe --build -j 2 --assert -Wno-fatal \
+	  $(VERILATOR) --cc --exe --build -j 2 --assert -Wno-fatal --public-flat-rw \
 	    $(LINT_WAIVERS) +incdir+rtl/include -GNUM_CARRIERS=$$carriers \
 	    -CFLAGS "-std=c++17 -O1 -DNUM_CARRIERS=$$carriers" \
 	    $(TED_TEST_SOURCES) $(CURDIR)/$(TED_TEST_MAIN) \
