@@ -59,6 +59,7 @@ void Model::reset() {
 
   carriers_.assign(num_carriers_, CarrierState());
   for (CarrierState& carrier : carriers_) {
+    carrier.shadow.apsk = ring_constants(carrier.shadow.ring);
     carrier.ingress_active = carrier.shadow;
     carrier.mf_active = carrier.shadow;
     carrier.mf_active.cfg &= ~kCfgSetBits;
@@ -66,6 +67,7 @@ void Model::reset() {
     carrier.ted_active = carrier.shadow;
     carrier.cpr_active = carrier.shadow;
     carrier.demap_active = carrier.shadow;
+    carrier.demap_active.apsk = 0;
   }
 
   aligned_ = false;
@@ -238,7 +240,8 @@ int Model::apb_read(int addr, uint32_t* data) {
       case kCregCacq: *data = state.shadow.cacq; break;
       case kCregRing: *data = state.shadow.ring; break;
       case kCregStatus:
-        *data = (state.ted.lock ? 1u : 0u) | (state.cpr.lock ? 2u : 0u) | (state.ingress_active.enable() ? 4u : 0u);
+        *data = (state.ted.lock ? 1u : 0u) | (state.cpr.lock ? 2u : 0u) | (state.ingress_active.enable() ? 4u : 0u) |
+                (state.cpr.acq ? 8u : 0u);
         break;
       case kCregEsn0: *data = static_cast<uint32_t>(state.demap.esn0) & 0xFFFFu; break;
       case kCregFreq: *data = static_cast<uint32_t>(state.cpr.freq); break;
@@ -265,6 +268,7 @@ void Model::apply_shadow_write(int carrier, int offset, uint32_t data) {
     case kCregCacq: shadow.cacq = data & kCacqMask; break;
     case kCregRing:
       shadow.ring = data & kRingMask;
+      shadow.apsk = ring_constants(shadow.ring);
       break;
     default: break;
   }
@@ -276,7 +280,9 @@ void Model::load_all_units(int carrier) {
   CarrierState& state = carriers_[carrier];
   const bool enable = state.shadow.enable();
 
-  if (state.shadow.mod() != state.demap_active.mod()) state.demap.count = 0;
+  if (state.shadow.mod() != state.demap_active.mod() || state.shadow.apsk != state.demap_active.apsk) {
+    state.demap.count = 0;
+  }
 
   state.ingress_active = state.shadow;
   state.mf_active = state.shadow;

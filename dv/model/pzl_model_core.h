@@ -88,8 +88,8 @@ constexpr uint32_t kRingMask = 0x000007FFu;
 constexpr uint32_t kAgcMask = 0x001F1FFFu;
 constexpr uint32_t kLockMask = 0x000FFFFFu;
 constexpr uint32_t kEstMask = 0x00FFFFFFu;
-constexpr uint32_t kLlrScaleMask = 0xFFFFFFFFu;
-constexpr uint32_t kRhoMinMask = 0xFFFFFFFFu;
+constexpr uint32_t kLlrScaleMask = 0x0000FFFFu;
+constexpr uint32_t kRhoMinMask = 0x0000FFFFu;
 constexpr uint32_t kIrqMask = 0x1Fu;
 
 constexpr uint32_t kCfgReset = 0x00000022u;
@@ -101,7 +101,7 @@ constexpr uint32_t kTloopReset = 0x0FC3058Fu;
 constexpr uint32_t kTlockReset = 0x000E0C18u;
 constexpr uint32_t kRhoMinReset = 0x00000400u;
 constexpr uint32_t kCloopReset = 0x0DA806C4u;
-constexpr uint32_t kCacqReset = 0x00880A80u;
+constexpr uint32_t kCacqReset = 0x00880880u;
 constexpr uint32_t kClockReset = 0x00083050u;
 constexpr uint32_t kLlrScaleReset = 0x00000200u;
 constexpr uint32_t kEstReset = 0x00004088u;
@@ -146,6 +146,7 @@ struct CarrierConfig {
   uint32_t cloop = kCloopReset;
   uint32_t cacq = kCacqReset;
   uint32_t ring = kRingReset;
+  uint64_t apsk = 0;
 
   bool enable() const { return (cfg & 1u) != 0; }
   int mod() const { return static_cast<int>((cfg >> 1) & 3u); }
@@ -239,6 +240,18 @@ struct CprCarrier {
   int64_t freq = 0;
   int64_t lock_metric = 0;
   bool lock = false;
+  bool acq = false;
+  int64_t count = 0;
+  int64_t prev_i = 0;
+  int64_t prev_q = 0;
+  int64_t fd = 0;
+};
+
+struct Decision {
+  int64_t y_i = 0;
+  int64_t y_q = 0;
+  int64_t error = 0;
+  bool vote = false;
 };
 
 struct DemapCarrier {
@@ -248,12 +261,21 @@ struct DemapCarrier {
   int64_t hold_gain = 0;
   int64_t hold_exponent = 0;
   int64_t esn0 = 0;
+  int64_t hold_amplitude = 0;
+  int64_t hold_pairs = 0;
 };
 
 struct Scale {
   int64_t gain = 0;
   int64_t exponent = 0;
   int64_t esn0 = 0;
+  int64_t amplitude = 0;
+  int64_t pairs = 0;
+};
+
+struct Normalized {
+  int64_t i = 0;
+  int64_t q = 0;
 };
 
 int bit_length(uint64_t value);
@@ -263,7 +285,14 @@ int64_t fir(const std::deque<int64_t>& window, const std::vector<int16_t>& coef)
 int64_t agc_scale(int64_t sample, int64_t gain);
 int64_t farrow_sample(int64_t a, int64_t b, int64_t c, int64_t d, int64_t mu);
 void phase_sin_cos(uint32_t phase, int64_t* sine, int64_t* cosine);
-Scale estimate_scale(int64_t m2, int64_t m4, int floor_bits);
+Decision cpr_decide(int mod, int64_t z_i, int64_t z_q);
+int64_t frequency_detector(int64_t y_i, int64_t y_q, int64_t prev_i, int64_t prev_q);
+Scale estimate_scale(int64_t m2, int64_t m4, int floor_bits, int64_t apsk_gain);
+uint64_t ring_constants(uint32_t ring);
+Normalized normalize_cordic(int64_t i, int64_t q);
+Normalized normalize_reciprocal(int64_t i, int64_t q, uint32_t rho_min);
+void demap_metrics(int mod, int64_t z_i, int64_t z_q, uint64_t apsk, int64_t amplitude, int64_t pairs,
+                   int64_t metric[4]);
 void update_averages(DemapCarrier* demap, int64_t i, int64_t q, int shift);
 
 // commit bookkeeping of pzl_ctx

@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cmath>
+#include <initializer_list>
 
 #include "pzl_model_core.h"
 
@@ -182,6 +183,69 @@ LoopOutput timing_loop(int64_t error, uint32_t tloop, uint32_t tpull, int64_t in
   return output;
 }
 
+__extension__ typedef __int128 Signed128;
+
+Normalized normalize_cordic(int64_t i, int64_t q) {
+  Normalized result;
+  if (i == 0 && q == 0) return result;
+
+  // fold into the right half-plane and fill the range
+  const int64_t a = i < 0 ? -i : i;
+  const int64_t b = i < 0 ? -q : q;
+  int shift = 16;
+  while (shift > 0 && !((a << shift) < (1 << 16) && (b << shift) >= -(1 << 16) && (b << shift) < (1 << 16))) {
+    --shift;
+  }
+  int64_t x = a << (shift + 6);
+  int64_t y = b << (shift + 6);
+  int64_t p = i < 0 ? -5094007 : 5094007;
+  int64_t r = 0;
+
+  for (int k = 0; k < 16; ++k) {
+    const int64_t sign = y >= 0 ? 1 : -1;
+    const int64_t next_x = x + sign * floor_shift(y, k);
+    const int64_t next_y = y - sign * floor_shift(x, k);
+    const int64_t next_p = p - sign * floor_shift(r, k);
+    const int64_t next_r = r + sign * floor_shift(p, k);
+    x = next_x;
+    y = next_y;
+    p = next_p;
+    r = next_r;
+  }
+
+  result.i = floor_shift(p + (1 << 9), 10);
+  result.q = floor_shift(r + (1 << 9), 10);
+  return result;
+}
+
+Normalized normalize_reciprocal(int64_t i, int64_t q, uint32_t rho_min) {
+  Normalized result;
+  if (i == 0 && q == 0) return result;
+
+  const uint64_t power = static_cast<uint64_t>(i * i + q * q);
+  const uint64_t clamp = static_cast<uint64_t>(rho_min & 0xFFFFu) << 12;
+  const uint64_t denominator = std::max(power, clamp);
+  int zeros = 0;
+  while (zeros < 31 && !((denominator << zeros) & 0x80000000ull)) ++zeros;
+  const uint64_t normalized = (denominator << zeros) & 0xFFFFFFFFull;
+
+  // table seed and one newton-raphson step
+  const int64_t index = static_cast<int64_t>(normalized >> 23) - 256;
+  const int64_t seed = ((int64_t{1} << 27) + 513 + 2 * index) / (1026 + 4 * index);
+  const int64_t mantissa = static_cast<int64_t>(normalized >> 14);
+  const int64_t correction = (int64_t{1} << 18) - ((mantissa * seed) >> 17);
+  const int64_t reciprocal = (seed * correction) >> 17;
+
+  auto rail = [&](int64_t value) {
+    const Signed128 product = static_cast<Signed128>(value) * reciprocal * (Signed128{1} << zeros);
+    const Signed128 rounded = (product + (Signed128{1} << 21)) >> 22;
+    return static_cast<int64_t>(std::min<Signed128>(std::max<Signed128>(rounded, -32768), 32767));
+  };
+  result.i = rail(i);
+  result.q = rail(q);
+  return result;
+}
+
 void Model::ted_stage(Token token) {
   CarrierState& state = carriers_[token.carrier];
   TedCarrier& ted = state.ted;
@@ -201,7 +265,9 @@ void Model::ted_stage(Token token) {
   }
   const uint32_t tloop = state.ted_active.tloop;
   const uint32_t tpull = state.ted_active.tpull;
+  const int mu = state.ted_active.mu();
   const uint32_t tlock = globals_.tlock;
+  const uint32_t rho_min = globals_.rho_min;
 
   // first symbol
   const bool lock_before = ted.lock;
@@ -219,12 +285,26 @@ void Model::ted_stage(Token token) {
     ted.awaiting_first = false;
   }
 
-  // gardner detector, n(x) = x in every mode
-  const int64_t delta_i = first ? 0 : ted.previous_i - token.i;
-  const int64_t delta_q = first ? 0 : ted.previous_q - token.q;
-  const int64_t error = sat(floor_shift(delta_i * ted.mid_i + delta_q * ted.mid_q + (1 << 12), 13), 18);
-  ted.previous_i = token.i;
-  ted.previous_q = token.q;
+  // normalizer
+  Normalized normalized;
+  normalized.i = token.i;
+  normalized.q = token.q;
+  int detector_shift = 13;
+  if (mu == kMuZero) {
+    normalized = normalize_cordic(token.i, token.q);
+    detector_shift = 15;
+  } else if (mu == kMuMinus1) {
+    normalized = normalize_reciprocal(token.i, token.q, rho_min);
+    detector_shift = 16;
+  }
+
+  // modified gardner detector
+  const int64_t delta_i = first ? 0 : ted.previous_i - normalized.i;
+  const int64_t delta_q = first ? 0 : ted.previous_q - normalized.q;
+  const int64_t sum = delta_i * ted.mid_i + delta_q * ted.mid_q;
+  const int64_t error = sat(floor_shift(sum + (int64_t{1} << (detector_shift - 1)), detector_shift), 18);
+  ted.previous_i = normalized.i;
+  ted.previous_q = normalized.q;
 
   // loop filter
   const LoopOutput loop = timing_loop(error, tloop, tpull, ted.integrator);
@@ -301,6 +381,57 @@ static int64_t loop_term(int64_t error, uint32_t mantissa, uint32_t shift) {
   return floor_shift(error * static_cast<int64_t>(mantissa) * 256, static_cast<int>(shift));
 }
 
+// folded symbol against the sector lines 256 m >= k M
+Decision cpr_decide(int mod, int64_t z_i, int64_t z_q) {
+  const int64_t s_i = sign_of(z_i);
+  const int64_t s_q = sign_of(z_q);
+  const int64_t a_i = s_i * z_i;
+  const int64_t a_q = s_q * z_q;
+  const int64_t larger = std::max(a_i, a_q);
+  const int64_t smaller = std::min(a_i, a_q);
+  const bool h = a_i >= a_q;
+  auto sector = [&](int64_t k) { return 256 * smaller >= k * larger; };
+  const bool outer = z_i * z_i + z_q * z_q >= 37748736;
+
+  // decision point magnitudes
+  int64_t c = 16384;
+  int64_t s = 0;
+  bool vote = h;
+  if (mod == kModQpsk) {
+    s = 16384;
+    vote = sector(106);
+  } else if (mod == kMod8psk) {
+    if (sector(106)) {
+      c = 11585;
+      s = 11585;
+    } else {
+      c = h ? 16384 : 0;
+      s = h ? 0 : 16384;
+    }
+    vote = !sector(51) || sector(171);
+  } else if (mod == kMod16apsk) {
+    if (!outer || sector(148)) {
+      c = 11585;
+      s = 11585;
+    } else {
+      c = h ? 15826 : 4240;
+      s = h ? 4240 : 15826;
+    }
+    vote = outer ? (sector(34) && !sector(106)) || sector(196) : sector(106);
+  }
+
+  Decision decision;
+  decision.y_i = floor_shift(a_i * c + a_q * s, 14);
+  decision.y_q = floor_shift(s_i * s_q * (a_q * c - a_i * s), 14);
+  decision.error = mod == kMod16apsk && !outer ? 0 : decision.y_q;
+  decision.vote = vote;
+  return decision;
+}
+
+int64_t frequency_detector(int64_t y_i, int64_t y_q, int64_t prev_i, int64_t prev_q) {
+  return sat(floor_shift(y_q * prev_i, 16) - floor_shift(y_i * prev_q, 16), 18);
+}
+
 void Model::cpr_stage(Token token) {
   CarrierState& state = carriers_[token.carrier];
   CprCarrier& cpr = state.cpr;
@@ -310,14 +441,17 @@ void Model::cpr_stage(Token token) {
     schedule_event(now_ + kApplyReportDelay, Stage::Report, token.carrier, kReportCpr);
   }
   if (token.first) {
-    cpr.phase = 0;
-    cpr.freq = 0;
-    cpr.lock_metric = 0;
-    cpr.lock = false;
+    cpr = CprCarrier();
+    cpr.acq = true;
   }
   const uint32_t clock = globals_.clock;
   const int mod = state.cpr_active.mod();
   const uint32_t cloop = state.cpr_active.cloop;
+  const uint32_t cacq = state.cpr_active.cacq;
+  const uint32_t fll_mant = cacq & 0xFF;
+  const int fll_shift = static_cast<int>((cacq >> 8) & 0x1F);
+  const int dwell = static_cast<int>((cacq >> 16) & 0xF);
+  const int loss = static_cast<int>((cacq >> 20) & 0xF);
 
   // derotation
   int64_t sine = 0;
@@ -326,32 +460,44 @@ void Model::cpr_stage(Token token) {
   const int64_t z_i = sat(floor_shift(token.i * cosine + token.q * sine + (1 << 14), 15), kDataWidth);
   const int64_t z_q = sat(floor_shift(token.q * cosine - token.i * sine + (1 << 14), 15), kDataWidth);
 
-  // phase detector
-  int64_t error = 0;
-  if (mod == kModQpsk) error = z_q * sign_of(z_i) - z_i * sign_of(z_q);
-  if (mod == kModBpsk) error = z_q * sign_of(z_i);
+  // decisions and detectors
+  const Decision decision = cpr_decide(mod, z_i, z_q);
+  const int64_t fd_stored = cpr.fd;
+  cpr.fd = frequency_detector(decision.y_i, decision.y_q, cpr.prev_i, cpr.prev_q);
+  cpr.prev_i = decision.y_i;
+  cpr.prev_q = decision.y_q;
 
   // loop filter
-  const int64_t proportional = loop_term(error, cloop & 0xFF, (cloop >> 8) & 0x1F);
-  const int64_t integral = loop_term(error, (cloop >> 16) & 0xFF, (cloop >> 24) & 0x1F);
-  const uint32_t freq = wrap32(static_cast<int64_t>(wrap32(cpr.freq)) + integral);
+  const int64_t frequency_term = cpr.acq ? floor_shift(fd_stored * fll_mant * 4096, fll_shift) : 0;
+  const int64_t proportional = loop_term(decision.error, cloop & 0xFF, (cloop >> 8) & 0x1F);
+  const int64_t integral = loop_term(decision.error, (cloop >> 16) & 0xFF, (cloop >> 24) & 0x1F);
+  const uint32_t freq = wrap32(static_cast<int64_t>(wrap32(cpr.freq)) + frequency_term + integral);
   cpr.freq = static_cast<int32_t>(freq);
   cpr.phase = wrap32(cpr.phase + proportional + static_cast<int64_t>(freq));
 
   // lock detector
-  const int64_t abs_i = z_i < 0 ? -z_i : z_i;
-  const int64_t abs_q = z_q < 0 ? -z_q : z_q;
-  bool inside = false;
-  if (mod == kModQpsk) inside = 128 * std::min(abs_i, abs_q) >= 53 * std::max(abs_i, abs_q);
-  if (mod == kModBpsk) inside = abs_i >= abs_q;
   const int average = static_cast<int>((clock >> 16) & 0xF);
-  const int64_t vote = inside ? (int64_t{1} << 16) : -(int64_t{1} << 16);
+  const int64_t vote = decision.vote ? (int64_t{1} << 16) : -(int64_t{1} << 16);
   cpr.lock_metric = cpr.lock_metric - floor_shift(cpr.lock_metric, average) + floor_shift(vote, average);
   const int64_t lock_on = 256 * static_cast<int64_t>(clock & 0xFF);
   const int64_t lock_off = 256 * static_cast<int64_t>((clock >> 8) & 0xFF);
   if (!cpr.lock && cpr.lock_metric >= lock_on) cpr.lock = true;
   else if (cpr.lock && cpr.lock_metric < lock_off) cpr.lock = false;
   if (lock_before && !cpr.lock) schedule_event(now_ + kCprLatency, Stage::ClockLoss, token.carrier);
+
+  // acquisition and handover
+  if (fll_mant == 0) {
+    cpr.acq = false;
+    cpr.count = 0;
+  } else if (cpr.acq == cpr.lock) {
+    ++cpr.count;
+    if (cpr.count == (int64_t{1} << (cpr.acq ? dwell : loss))) {
+      cpr.acq = !cpr.acq;
+      cpr.count = 0;
+    }
+  } else {
+    cpr.count = 0;
+  }
 
   token.i = z_i;
   token.q = z_q;
@@ -380,13 +526,14 @@ uint64_t isqrt(uint64_t value) {
   return root;
 }
 
-Scale estimate_scale(int64_t m2, int64_t m4, int floor_bits) {
+Scale estimate_scale(int64_t m2, int64_t m4, int floor_bits, int64_t apsk_gain) {
   int j = 13;
   while (j > 0 && (static_cast<Wide>(m2) << (2 * j)) >= (Wide{1} << 26)) --j;
   const int64_t m = static_cast<int64_t>((static_cast<Wide>(m2) << (2 * j)) >> 11);
   const Wide x_wide = (static_cast<Wide>(m4) << (4 * j)) >> 10;
   const int64_t x = x_wide > Wide{0x7FFFFFFF} ? 0x7FFFFFFF : static_cast<int64_t>(x_wide);
-  const int64_t radicand = std::max<int64_t>(2 * m * m - x, 0);
+  const int64_t radicand_one = std::max<int64_t>(2 * m * m - x, 0);
+  const int64_t radicand = std::min<int64_t>((radicand_one * apsk_gain) >> 14, 0xFFFFFFFFll);
   const int64_t signal = static_cast<int64_t>(isqrt(static_cast<uint64_t>(radicand)));
   const int64_t noise = std::max(m - signal, std::max<int64_t>(m >> floor_bits, 1));
   const int e = 16 - bit_length(static_cast<uint64_t>(noise));
@@ -397,7 +544,36 @@ Scale estimate_scale(int64_t m2, int64_t m4, int floor_bits) {
   scale.gain = (amplitude * reciprocal) >> 14;
   scale.exponent = j + e;
   scale.esn0 = std::min<int64_t>((signal * reciprocal) >> (23 - e), 65535);
+  scale.amplitude = amplitude;
+  scale.pairs = j;
   return scale;
+}
+
+// pzl_ctx_ring
+
+uint64_t ring_constants(uint32_t ring) {
+  const int64_t g = ring & 0x7FF;
+  const int64_t e = 65536 + 3 * g * g;
+
+  // radii
+  const int64_t root = static_cast<int64_t>(isqrt(static_cast<uint64_t>(e) << 20));
+  const int64_t q1 = (int64_t{1} << 34) / root;
+  const int64_t q2 = (g << 26) / root;
+  const uint64_t r1 = static_cast<uint64_t>((q1 + 1) >> 1);
+  const uint64_t r2 = static_cast<uint64_t>((q2 + 1) >> 1);
+
+  // 1 / (2 - k_a) as 3 D^2 / (2 (D^2 + 4 D - 8))
+  const int h = std::max(bit_length(static_cast<uint64_t>(e)) - 18, 0);
+  const int64_t m = e >> h;
+  const int64_t p = (m * m) >> 8;
+  const int64_t b = p + m * (int64_t{1} << (10 - h)) - (int64_t{1} << (27 - 2 * h));
+  const int64_t n = 3 * p;
+  uint64_t inverse = 0xFFFF;
+  if (b > 0 && (n >> 4) < b) {
+    const int64_t q3 = (n << 14) / b;
+    if (q3 < (int64_t{1} << 17) - 1) inverse = static_cast<uint64_t>((q3 + 1) >> 1);
+  }
+  return (inverse << 32) | (r2 << 16) | r1;
 }
 
 void update_averages(DemapCarrier* demap, int64_t i, int64_t q, int shift) {
@@ -407,6 +583,71 @@ void update_averages(DemapCarrier* demap, int64_t i, int64_t q, int shift) {
   demap->m2 += round_shift(256 * p2 - demap->m2, weight);
   demap->m4 += round_shift(16 * p4 - demap->m4, weight);
   demap->count = std::min<int64_t>(demap->count + 1, 32767);
+}
+
+// max-log differences D_b in quarter lsb
+
+static int64_t max_of(std::initializer_list<int64_t> values) { return std::max(values); }
+
+void demap_metrics(int mod, int64_t z_i, int64_t z_q, uint64_t apsk, int64_t amplitude, int64_t pairs,
+                   int64_t metric[4]) {
+  constexpr int64_t k45 = 46341;
+  constexpr int64_t c15 = 63303;
+  constexpr int64_t s15 = 16962;
+  for (int bit = 0; bit < 4; ++bit) metric[bit] = 0;
+
+  if (mod == kMod8psk) {
+    const int64_t i = 4 * z_i;
+    const int64_t q = 4 * z_q;
+    const int64_t u = floor_shift((z_i + z_q) * k45, 14);
+    const int64_t v = floor_shift((z_q - z_i) * k45, 14);
+    metric[0] = max_of({i, u, -i, -u}) - max_of({q, v, -q, -v});
+    metric[1] = max_of({i, u, q, -v}) - max_of({v, -i, -u, -q});
+    metric[2] = max_of({u, q, v, -i}) - max_of({i, -u, -q, -v});
+    return;
+  }
+  if (mod != kMod16apsk) return;
+
+  const int64_t x = z_i < 0 ? -z_i : z_i;
+  const int64_t y = z_q < 0 ? -z_q : z_q;
+  const int64_t r1 = static_cast<int64_t>(apsk & 0xFFFF);
+  const int64_t r2 = static_cast<int64_t>((apsk >> 16) & 0xFFFF);
+
+  // projections in half lsb
+  const int64_t pa[3] = {floor_shift((x + y) * k45, 15), floor_shift(x * c15 + y * s15, 15),
+                         floor_shift(x * s15 + y * c15, 15)};
+  const int64_t pb[3] = {floor_shift((y - x) * k45, 15), floor_shift(y * s15 - x * c15, 15),
+                         floor_shift(y * c15 - x * s15, 15)};
+  const int64_t pg[3] = {floor_shift((x - y) * k45, 15), floor_shift(x * c15 - y * s15, 15),
+                         floor_shift(x * s15 - y * c15, 15)};
+
+  // ring terms 2 A R^2
+  const int64_t term_inner = floor_shift(amplitude * floor_shift(r1 * r1, 14), static_cast<int>(12 + pairs));
+  const int64_t term_outer = floor_shift(amplitude * floor_shift(r2 * r2, 14), static_cast<int>(12 + pairs));
+
+  const int projection[4] = {0, 1, 2, 0};
+  int64_t alpha[4];
+  int64_t beta[4];
+  int64_t gamma[4];
+  for (int k = 0; k < 4; ++k) {
+    const int64_t rho = k == 3 ? r1 : r2;
+    const int64_t term = k == 3 ? term_inner : term_outer;
+    alpha[k] = floor_shift(rho * pa[projection[k]], 13) - term;
+    beta[k] = floor_shift(rho * pb[projection[k]], 13) - term;
+    gamma[k] = floor_shift(rho * pg[projection[k]], 13) - term;
+  }
+
+  const int64_t best_alpha = max_of({alpha[0], alpha[1], alpha[2], alpha[3]});
+  const int64_t best_beta = max_of({beta[0], beta[1], beta[2], beta[3]});
+  const int64_t best_gamma = max_of({gamma[0], gamma[1], gamma[2], gamma[3]});
+  metric[0] = std::max(alpha[0], alpha[1]) - std::max(alpha[2], alpha[3]);
+  metric[1] = std::max(alpha[0], alpha[2]) - std::max(alpha[1], alpha[3]);
+  metric[2] = (z_i < 0 ? -1 : 1) * (best_alpha - best_beta);
+  metric[3] = (z_q < 0 ? -1 : 1) * (best_alpha - best_gamma);
+}
+
+static int64_t metric_round(int64_t metric) {
+  return std::min(std::max(floor_shift(metric + 2, 2), -(int64_t{1} << 17)), (int64_t{1} << 17) - 1);
 }
 
 int64_t llr_value(int64_t component, int64_t mantissa, int shift) {
@@ -419,7 +660,9 @@ void Model::demap_stage(Token token) {
   CarrierState& state = carriers_[token.carrier];
   DemapCarrier& demap = state.demap;
   if (token.apply) {
-    if (state.shadow.mod() != state.demap_active.mod()) demap.count = 0;
+    if (state.shadow.mod() != state.demap_active.mod() || state.shadow.apsk != state.demap_active.apsk) {
+      demap.count = 0;
+    }
     state.demap_active = state.shadow;
     schedule_event(now_ + kApplyReportDelay, Stage::Report, token.carrier, kReportDemap);
   }
@@ -431,6 +674,7 @@ void Model::demap_stage(Token token) {
   const int64_t m2_min = (est >> 8) & 0xFFFF;
   const int64_t llr_scale = globals_.llr_scale & 0xFFFF;
   const int mod = state.demap_active.mod();
+  const uint64_t apsk = state.demap_active.apsk;
 
   // scale from the averages through the previous symbol
   const int64_t count = demap.count;
@@ -446,16 +690,21 @@ void Model::demap_stage(Token token) {
     demap.hold_gain = 163840;
     demap.hold_exponent = 6;
     demap.esn0 = 2560;
+    demap.hold_amplitude = 16384;
+    demap.hold_pairs = 2;
   }
   if (use_estimate) {
-    const Scale scale = estimate_scale(m2, m4, floor_bits);
+    const int64_t apsk_gain = mod == kMod16apsk ? static_cast<int64_t>((apsk >> 32) & 0xFFFF) : 16384;
+    const Scale scale = estimate_scale(m2, m4, floor_bits, apsk_gain);
     demap.hold_gain = scale.gain;
     demap.hold_exponent = scale.exponent;
     demap.esn0 = scale.esn0;
+    demap.hold_amplitude = scale.amplitude;
+    demap.hold_pairs = scale.pairs;
   }
 
   // llrs and decisions
-  int64_t constant = 0;
+  int64_t constant = 32768;
   if (mod == kModBpsk) constant = 65536;
   if (mod == kModQpsk) constant = 46341;
   const int64_t factor = ((constant * llr_scale) >> 14) * demap.hold_gain;
@@ -463,16 +712,27 @@ void Model::demap_stage(Token token) {
   const int64_t mantissa = factor >> reduce;
   const int exponent = 41 - reduce - static_cast<int>(demap.hold_exponent);
 
-  for (int index = 0; index < 4; ++index) token.llr[index] = 0;
+  int64_t component[4] = {0, 0, 0, 0};
+  int bits = 0;
   token.hard = 0;
   if (mod == kModBpsk || mod == kModQpsk) {
-    token.llr[0] = static_cast<int>(llr_value(token.i, mantissa, exponent));
-    token.hard = token.i < 0 ? 1 : 0;
+    component[0] = token.i;
+    component[1] = token.q;
+    bits = mod == kModBpsk ? 1 : 2;
+    for (int bit = 0; bit < bits; ++bit) token.hard |= component[bit] < 0 ? 1 << bit : 0;
+  } else {
+    int64_t metric[4];
+    demap_metrics(mod, token.i, token.q, apsk, demap.hold_amplitude, demap.hold_pairs, metric);
+    bits = mod == kMod8psk ? 3 : 4;
+    for (int bit = 0; bit < bits; ++bit) {
+      component[bit] = metric_round(metric[bit]);
+      token.hard |= metric[bit] < 0 ? 1 << bit : 0;
+    }
   }
-  if (mod == kModQpsk) {
-    token.llr[1] = static_cast<int>(llr_value(token.q, mantissa, exponent));
-    token.hard |= token.q < 0 ? 2 : 0;
+  for (int bit = 0; bit < 4; ++bit) {
+    token.llr[bit] = bit < bits ? static_cast<int>(llr_value(component[bit], mantissa, exponent)) : 0;
   }
+
   token.mod = mod;
   token.stage = Stage::Fifo;
   schedule(now_ + kDemapLatency + kFifoDelay, token);

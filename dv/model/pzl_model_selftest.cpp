@@ -156,7 +156,7 @@ void test_estimator() {
       const double mean_p4 = signal * signal + 4.0 * signal * noise + 2.0 * noise * noise;
       const int64_t m2 = std::llround(256.0 * mean_p2);
       const int64_t m4 = std::llround(16.0 * mean_p4);
-      const pzl::Scale scale = pzl::estimate_scale(m2, m4, 8);
+      const pzl::Scale scale = pzl::estimate_scale(m2, m4, 8, 16384);
 
       // p2 is |z|^2 / 2^14, so A / N in input units is sqrt(2^14 signal) / (2^14 noise)
       const double esn0 = scale.esn0 / 256.0;
@@ -249,6 +249,12 @@ void test_registers() {
   h.write(kAgc, 0xFFFFFFFFu);
   h.idle(1);
   check(h.read(kAgc) == 0x001F1FFFu, "AGC reserved bits read zero");
+  h.write(0x024, 0xFFFFFFFFu);
+  h.idle(1);
+  h.write(0x030, 0xFFFFFFFFu);
+  h.idle(1);
+  check(h.read(0x024) == 0xFFFFu && h.read(0x030) == 0xFFFFu, "LLR_SCALE and RHO_MIN keep [15:0]");
+  check(h.read(carrier_reg(4, 0x14)) == 0x00880880u, "CACQ reset value");
   h.write(carrier_reg(1, 0x00), 0xFFFFFFFFu);
   h.idle(1);
   check(h.read(carrier_reg(1, 0x00)) == 0xFFu, "CFG masked to [7:0]");
@@ -323,13 +329,13 @@ void test_input() {
 
 // output rate and sign conventions through the whole model
 
-int run_constant(double step, int i, int q, int samples, std::vector<long long>* beats) {
+int run_constant(double step, int i, int q, int samples, std::vector<long long>* beats, uint32_t cfg = 0x23) {
   Harness h(8);
   h.write(carrier_reg(0, 0x04), static_cast<uint32_t>(std::llround(step * (1 << 30))));
   h.idle(1);
   h.write(carrier_reg(0, 0x08), 0);
   h.idle(1);
-  h.write(carrier_reg(0, 0x00), 0x23);
+  h.write(carrier_reg(0, 0x00), cfg);
   h.idle(1);
   h.write(kCommit, 1);
   h.idle(8);
@@ -384,6 +390,348 @@ void test_output() {
       }
     }
     check(signs, "qpsk hard decision and llr signs of a noiseless point", text("quadrant %.0f", quadrant));
+  }
+}
+
+void test_8psk_output() {
+  const double pi = std::acos(-1.0);
+  const int labels[8] = {4, 0, 1, 3, 2, 6, 7, 5};
+  bool decided = true;
+  std::string detail;
+  for (int k = 0; k < 8; ++k) {
+    std::vector<long long> beats;
+    const int i = static_cast<int>(std::lround(424 * std::cos(k * pi / 4)));
+    const int q = static_cast<int>(std::lround(424 * std::sin(k * pi / 4)));
+    run_constant(2.0, i, q, 600, &beats, 0x25);
+    for (size_t index = 50; index < beats.size(); ++index) {
+      const unsigned long long value = static_cast<unsigned long long>(beats[index]);
+      const int hard = static_cast<int>((value >> 24) & 0xF);
+      bool signs = ((value >> 18) & 0x3F) == 0;
+      for (int bit = 0; bit < 3; ++bit) {
+        const int llr = static_cast<int>(((value >> (6 * bit)) & 0x3F) ^ 0x20) - 0x20;
+        if ((llr > 0) == (((labels[k] >> bit) & 1) != 0)) signs = false;
+      }
+      if (hard != labels[k] || !signs || ((value >> 28) & 3) != 2) {
+        if (decided) detail = text("point %.0f hard %.0f", k, hard);
+        decided = false;
+      }
+    }
+  }
+  check(decided, "8psk hard decision and llr signs of a noiseless point through the model", detail);
+}
+
+// carrier loop decisions against the nearest point by angle
+
+struct Constellation {
+  double angle_step;
+  double angle_offset;
+  double magnitude;
+  double window;
+};
+
+void test_cpr_decisions() {
+  const double pi = std::acos(-1.0);
+  const double degree = pi / 180.0;
+  std::mt19937_64 random(7);
+  std::uniform_real_distribution<double> angle(-pi, pi);
+  std::uniform_real_distribution<double> radius(1000.0, 23000.0);
+
+  const char* names[4] = {"bpsk", "qpsk", "8psk", "16apsk"};
+  for (int mod = 0; mod < 4; ++mod) {
+    int compared = 0;
+    bool points = true;
+    bool votes = true;
+    bool errors = true;
+    std::string detail;
+    for (int trial = 0; trial < 200000; ++trial) {
+      const double r = radius(random);
+      const double theta = angle(random);
+      const int64_t z_i = std::llround(r * std::cos(theta));
+      const int64_t z_q = std::llround(r * std::sin(theta));
+      const double exact = std::atan2(static_cast<double>(z_q), static_cast<double>(z_i));
+      const double magnitude = std::hypot(static_cast<double>(z_i), static_cast<double>(z_q));
+
+      Constellation set = {pi, 0.0, 1.0, 45.0 * degree};
+      if (mod == pzl::kModQpsk) set = {pi / 2, pi / 4, std::sqrt(2.0), 22.5 * degree};
+      if (mod == pzl::kMod8psk) set = {pi / 4, 0.0, 1.0, 11.25 * degree};
+      const bool outer = magnitude >= 6144.0;
+      if (mod == pzl::kMod16apsk) {
+        if (std::fabs(magnitude - 6144.0) < 2.0) continue;
+        set = outer ? Constellation{pi / 6, pi / 12, 1.0, 7.5 * degree}
+                    : Constellation{pi / 2, pi / 4, 1.0, 22.5 * degree};
+      }
+
+      // nearest point, skipping symbols close to a boundary of the k / 256 lines
+      const double steps = std::round((exact - set.angle_offset) / set.angle_step);
+      const double point = set.angle_offset + steps * set.angle_step;
+      const double offset = exact - point;
+      if (std::fabs(std::fabs(offset) - set.angle_step / 2) < 0.1 * degree) continue;
+      if (std::fabs(std::fabs(offset) - set.window) < 0.1 * degree) continue;
+      ++compared;
+
+      const pzl::Decision decision = pzl::cpr_decide(mod, z_i, z_q);
+      const double y_i = set.magnitude * magnitude * std::cos(offset);
+      const double y_q = set.magnitude * magnitude * std::sin(offset);
+      if (std::fabs(decision.y_i - y_i) > 3.0 || std::fabs(decision.y_q - y_q) > 3.0) {
+        if (points) detail += text("z (%.0f, %.0f) y_i %.0f ", z_i, z_q, decision.y_i);
+        points = false;
+      }
+      if (decision.vote != (std::fabs(offset) < set.window)) votes = false;
+      const double error = mod == pzl::kMod16apsk && !outer ? 0.0 : y_q;
+      if (std::fabs(decision.error - error) > 3.0) errors = false;
+    }
+    check(points && compared > 100000, std::string(names[mod]) + " stripped symbol is z times the nearest point",
+          text("%.0f symbols ", compared) + detail);
+    check(votes, std::string(names[mod]) + " lock vote within half a sector of the point");
+    check(errors, std::string(names[mod]) + " phase error is the stripped quadrature part");
+  }
+}
+
+// frequency detector gain and the pull-in of a rotating carrier
+
+void test_frequency_detector() {
+  const double pi = std::acos(-1.0);
+  bool gain = true;
+  std::string detail;
+  for (double f : {-0.02, -0.005, 0.001, 0.004, 0.01, 0.03}) {
+    for (double start : {0.3, 1.1, 2.0}) {
+      const double now = start + 2 * pi * f;
+      const pzl::Decision previous =
+          pzl::cpr_decide(pzl::kModQpsk, std::llround(8192 * std::cos(start)), std::llround(8192 * std::sin(start)));
+      const pzl::Decision current =
+          pzl::cpr_decide(pzl::kModQpsk, std::llround(8192 * std::cos(now)), std::llround(8192 * std::sin(now)));
+      const int64_t fd = pzl::frequency_detector(current.y_i, current.y_q, previous.y_i, previous.y_q);
+      if (std::fabs(fd - 2048 * std::sin(2 * pi * f)) > 2.0) {
+        gain = false;
+        detail += text("f %.3f fd %.0f expected %.1f ", f, fd, 2048 * std::sin(2 * pi * f));
+      }
+    }
+  }
+  check(gain, "qpsk frequency detector is 2^11 sin(2 pi f) at A_NOM", detail);
+}
+
+struct Rotation {
+  uint32_t freq;
+  uint32_t status;
+  int acquiring_symbols;
+};
+
+// one qpsk carrier at four samples per symbol with a fixed timing loop, turning by f per symbol
+Rotation run_rotation(double f, uint32_t cacq, int samples) {
+  const double pi = std::acos(-1.0);
+  Harness h(8);
+  h.write(carrier_reg(0, 0x04), 0x80000000u);
+  h.idle(1);
+  h.write(carrier_reg(0, 0x08), 0);
+  h.idle(1);
+  h.write(carrier_reg(0, 0x14), cacq);
+  h.idle(1);
+  h.write(carrier_reg(0, 0x00), 0x23);
+  h.idle(1);
+  h.write(kCommit, 1);
+  h.idle(8);
+
+  Rotation result = {0, 0, 0};
+  for (int n = 0; n < samples; ++n) {
+    const double phase = pi / 4 + pi * f * n / 2;
+    h.sample(0, static_cast<int>(std::lround(400 * std::cos(phase))), static_cast<int>(std::lround(400 * std::sin(phase))));
+    for (int slot = 1; slot < 8; ++slot) pzl_model_cycle(h.model, 1, 0, slot);
+    if (n % 4 == 0 && (h.read(carrier_reg(0, 0x20)) & 8u)) ++result.acquiring_symbols;
+  }
+  h.idle(200);
+  result.freq = h.read(carrier_reg(0, 0x28));
+  result.status = h.read(carrier_reg(0, 0x20));
+  return result;
+}
+
+void test_pull_in() {
+  for (double f : {0.006, -0.012, 0.02}) {
+    const Rotation run = run_rotation(f, 0x00880880u, 80000);
+    const double freq = static_cast<int32_t>(run.freq) / 4294967296.0;
+    check(std::fabs(freq / f - 1.0) < 0.01 && (run.status & 0xAu) == 0x2u && run.acquiring_symbols > 256,
+          "fll pulls FREQ to the carrier rotation, then hands over",
+          text("f %.4f FREQ %.5f CSTATUS %.0f ", f, freq, run.status) +
+              text("acquiring for %.0f symbols", run.acquiring_symbols));
+  }
+
+  const Rotation off = run_rotation(0.02, 0x00880800u, 80000);
+  check(off.acquiring_symbols == 0 && (off.status & 0x8u) == 0, "FLL_MANT = 0 never acquires",
+        text("acquiring for %.0f symbols", off.acquiring_symbols));
+}
+
+// timing detector normalizers against the exact functions
+
+void test_normalizers() {
+  std::mt19937_64 random(11);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  std::vector<std::pair<int64_t, int64_t>> inputs = {
+      {1, 0}, {-1, 0}, {0, 1}, {0, -1}, {1, 1}, {-1, -1}, {32767, 0}, {-32768, 0}, {0, -32768},
+      {-32768, -32768}, {32767, 32767}, {-32768, 32767}, {8192, 0}, {5793, 5793}, {2048, 0}, {-3, 2}};
+  for (int trial = 0; trial < 300000; ++trial) {
+    const double magnitude = std::pow(2.0, 15.5 * unit(random));
+    const double angle = 2.0 * std::acos(-1.0) * unit(random);
+    const int64_t i = std::min<int64_t>(32767, std::max<int64_t>(-32768, std::llround(magnitude * std::cos(angle))));
+    const int64_t q = std::min<int64_t>(32767, std::max<int64_t>(-32768, std::llround(magnitude * std::sin(angle))));
+    inputs.push_back({i, q});
+  }
+
+  double worst_cordic = 0.0;
+  for (const auto& input : inputs) {
+    if (input.first == 0 && input.second == 0) continue;
+    const pzl::Normalized n = pzl::normalize_cordic(input.first, input.second);
+    const double scale = 8192.0 / std::hypot(static_cast<double>(input.first), static_cast<double>(input.second));
+    worst_cordic = std::max(worst_cordic, std::fabs(n.i - input.first * scale));
+    worst_cordic = std::max(worst_cordic, std::fabs(n.q - input.second * scale));
+  }
+  const pzl::Normalized zero = pzl::normalize_cordic(0, 0);
+  check(worst_cordic <= 1.0 && zero.i == 0 && zero.q == 0, "cordic within 1 LSB of A_NOM x / |x|",
+        text("worst %.3f LSB", worst_cordic));
+
+  double worst_reciprocal = 0.0;
+  bool zeros = true;
+  for (uint32_t rho_min : {0x0u, 0x1u, 0x100u, 0x400u, 0x4000u, 0xFFFFu, 0xABCD0400u}) {
+    const double clamp = static_cast<double>(rho_min & 0xFFFFu) * 4096.0;
+    for (const auto& input : inputs) {
+      const double i = static_cast<double>(input.first);
+      const double q = static_cast<double>(input.second);
+      const pzl::Normalized n = pzl::normalize_reciprocal(input.first, input.second, rho_min);
+      if (input.first == 0 && input.second == 0) {
+        zeros = zeros && n.i == 0 && n.q == 0;
+        continue;
+      }
+      const double denominator = std::max(i * i + q * q, clamp);
+      const double exact_i = std::min(32767.0, std::max(-32768.0, 67108864.0 * i / denominator));
+      const double exact_q = std::min(32767.0, std::max(-32768.0, 67108864.0 * q / denominator));
+      worst_reciprocal = std::max(worst_reciprocal, std::fabs(n.i - exact_i));
+      worst_reciprocal = std::max(worst_reciprocal, std::fabs(n.q - exact_q));
+    }
+    zeros = zeros && pzl::normalize_reciprocal(0, 0, rho_min).i == 0;
+  }
+  check(worst_reciprocal <= 1.0 && zeros, "reciprocal within 1 LSB of sat_16(A_NOM^2 x / max(|x|^2, R))",
+        text("worst %.3f LSB", worst_reciprocal));
+}
+
+// ring-ratio constants against floating point
+
+void test_ring() {
+  char word[32];
+  std::snprintf(word, sizeof(word), "0x%012llx", static_cast<unsigned long long>(pzl::ring_constants(0x2DA)));
+  check(pzl::ring_constants(0x2DA) == 0x53D6486E1967ull, "RING reset value gives 0x53D6_486E_1967", word);
+
+  double worst[3] = {0.0, 0.0, 0.0};
+  int saturated_low = -1;
+  int saturated_high = -1;
+  bool saturation = true;
+  for (uint32_t g = 0; g < 2048; ++g) {
+    const uint64_t word = pzl::ring_constants(g);
+    const double gamma = g / 256.0;
+    const double r1 = 2.0 / std::sqrt(1.0 + 3.0 * gamma * gamma);
+    const double r2 = gamma * r1;
+    const double k_a = (std::pow(r1, 4) + 3.0 * std::pow(r2, 4)) / 4.0;
+    worst[0] = std::max(worst[0], std::fabs(static_cast<double>(word & 0xFFFF) - 16384.0 * r1));
+    worst[1] = std::max(worst[1], std::fabs(static_cast<double>((word >> 16) & 0xFFFF) - 16384.0 * r2));
+    const double inverse = k_a >= 2.0 ? 65536.0 : 16384.0 / (2.0 - k_a);
+    const uint64_t field = (word >> 32) & 0xFFFF;
+    if (inverse >= 65535.5) {
+      if (field != 0xFFFF) saturation = false;
+      if (saturated_low < 0) saturated_low = static_cast<int>(g);
+      saturated_high = static_cast<int>(g);
+    } else {
+      worst[2] = std::max(worst[2], std::fabs(static_cast<double>(field) - inverse));
+    }
+  }
+  check(worst[0] < 1.0 && worst[1] < 1.0 && worst[2] < 1.0, "R1, R2 and 1 / (2 - k_a) within 1 LSB for every RING",
+        text("worst %.3f %.3f %.3f", worst[0], worst[1], worst[2]));
+  check(saturation && saturated_low == 0 && saturated_high == 0x72, "1 / (2 - k_a) saturates for RING 0 to 0x72",
+        text("saturated from %.0f to %.0f", saturated_low, saturated_high));
+  check(pzl::ring_constants(0) == 0xFFFF00008000ull, "gamma = 0 gives R1 = 2.0 and R2 = 0");
+}
+
+// 8-psk and 16-apsk metrics against an exhaustive max-log over the constellation
+
+struct Point {
+  double i;
+  double q;
+  int label;
+};
+
+std::vector<Point> constellation(int mod, double r1, double r2) {
+  const double pi = std::acos(-1.0);
+  std::vector<Point> points;
+  if (mod == pzl::kMod8psk) {
+    const int labels[8] = {1, 0, 4, 6, 2, 3, 7, 5};
+    for (int k = 0; k < 8; ++k) {
+      // label b0 b1 b2 written msb first, stored with b0 in bit 0
+      const int word = labels[k];
+      const int label = ((word >> 2) & 1) | (((word >> 1) & 1) << 1) | ((word & 1) << 2);
+      points.push_back({std::cos(k * pi / 4), std::sin(k * pi / 4), label});
+    }
+    return points;
+  }
+  const double angle[4] = {pi / 4, pi / 12, 5 * pi / 12, pi / 4};
+  for (int quadrant = 0; quadrant < 4; ++quadrant) {
+    const double sign_i = (quadrant & 1) ? -1.0 : 1.0;
+    const double sign_q = (quadrant & 2) ? -1.0 : 1.0;
+    for (int k = 0; k < 4; ++k) {
+      const double radius = k == 3 ? r1 : r2;
+      const int label = ((k >> 1) & 1) | ((k & 1) << 1) | (quadrant << 2);
+      points.push_back({sign_i * radius * std::cos(angle[k]), sign_q * radius * std::sin(angle[k]), label});
+    }
+  }
+  return points;
+}
+
+void test_demap_metrics() {
+  const uint64_t apsk = pzl::ring_constants(0x2DA);
+  const double r1 = static_cast<double>(apsk & 0xFFFF) / 16384.0;
+  const double r2 = static_cast<double>((apsk >> 16) & 0xFFFF) / 16384.0;
+  const char* names[4] = {"", "", "8psk", "16apsk"};
+
+  for (int mod : {pzl::kMod8psk, pzl::kMod16apsk}) {
+    const int bits = mod == pzl::kMod8psk ? 3 : 4;
+    const std::vector<Point> points = constellation(mod, r1, r2);
+
+    // noiseless points at A_NOM with the default held amplitude
+    bool labels = true;
+    for (const Point& point : points) {
+      int64_t metric[4];
+      pzl::demap_metrics(mod, std::llround(8192 * point.i), std::llround(8192 * point.q), apsk, 16384, 2, metric);
+      for (int bit = 0; bit < bits; ++bit) {
+        if ((metric[bit] < 0) != (((point.label >> bit) & 1) != 0) || metric[bit] == 0) labels = false;
+      }
+    }
+    check(labels, std::string(names[mod]) + " noiseless points decide their own label");
+
+    // random symbols at several amplitudes
+    std::mt19937_64 random(13);
+    std::normal_distribution<double> noise(0.0, 1.0);
+    std::uniform_int_distribution<int> pick(0, static_cast<int>(points.size()) - 1);
+    double worst = 0.0;
+    for (int trial = 0; trial < 100000; ++trial) {
+      const int64_t hold_amplitude = 8000 + trial % 9000;
+      const int64_t pairs = 1 + trial % 4;
+      const double amplitude = hold_amplitude * std::ldexp(1.0, static_cast<int>(1 - pairs));
+      const Point& sent = points[pick(random)];
+      const int64_t z_i = std::llround(amplitude * sent.i + 0.2 * amplitude * noise(random));
+      const int64_t z_q = std::llround(amplitude * sent.q + 0.2 * amplitude * noise(random));
+      if (std::llabs(z_i) > 32767 || std::llabs(z_q) > 32767) continue;
+
+      int64_t metric[4];
+      pzl::demap_metrics(mod, z_i, z_q, apsk, hold_amplitude, pairs, metric);
+      for (int bit = 0; bit < bits; ++bit) {
+        double best[2] = {-1e300, -1e300};
+        for (const Point& point : points) {
+          const double rho = std::hypot(point.i, point.q);
+          const double projection = (z_i * point.i + z_q * point.q) / rho;
+          const double v = rho * projection - amplitude * rho * rho / 2.0;
+          const int value = (point.label >> bit) & 1;
+          best[value] = std::max(best[value], v);
+        }
+        worst = std::max(worst, std::fabs(metric[bit] / 4.0 - (best[0] - best[1])));
+      }
+    }
+    check(worst < 2.0, std::string(names[mod]) + " metrics within 2 LSB of the exact max-log difference",
+          text("worst %.3f LSB", worst));
   }
 }
 
@@ -494,6 +842,13 @@ int main() {
   test_commit();
   test_input();
   test_output();
+  test_8psk_output();
+  test_cpr_decisions();
+  test_frequency_detector();
+  test_pull_in();
+  test_normalizers();
+  test_ring();
+  test_demap_metrics();
   test_mark();
   test_flush();
   std::printf("%d failed\n", failures);
