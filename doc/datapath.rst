@@ -9,9 +9,15 @@ shift, and ``sat_w(x)`` clips to the range of a ``w``-bit two's complement
 number.
 
 .. include:: datapath/ingress.rst
+
 .. include:: datapath/mf.rst
+
 .. include:: datapath/interp.rst
+
 .. include:: datapath/ted.rst
+
 .. include:: datapath/cpr.rst
+
 .. include:: datapath/demap.rst
+
 .. include:: datapath/ctx.rst

@@ -29,7 +29,7 @@ standard library.
        event scheduling, FIFO write
    * - ``pzl_model_datapath.cpp``
      - Arithmetic of the ingress, matched filter, interpolator, detector,
-       carrier loop and demapper
+       carrier loop, ring-ratio unit and demapper
    * - ``pzl_model_main.cpp``
      - Command-line driver that prints expected beats
    * - ``pzl_model_selftest.cpp``
@@ -108,7 +108,7 @@ accepted.
      -
    * - Detector and timing loop
      - ``s + 27``
-     - ``TLOCK``
+     - ``TLOCK``, ``RHO_MIN``
    * - Correction usable by samples at the interpolator from
      - ``s + 57``
      -
@@ -165,15 +165,19 @@ counter of the design.
 Scope
 ~~~~~
 
-The model follows the current unit sections, including their stated
-limits. Every ``CFG.MU`` value uses the identity normalizer. 8-PSK and
-16-APSK symbols have zero LLRs and hard bits, their carrier phase advances by
-the held frequency only, and their lock votes are -1. ``ctx_shadow_apsk`` is
-zero, so ``RING`` is stored and read back but has no effect on the data.
-The acquisition state machine and frequency detector are absent, so
-``CSTATUS.ACQUIRING`` reads 0 and ``CACQ`` only stores its fields. The
-24-cycle ``RING`` stall is a property of the APB port and is left to the
-testbench.
+The model covers every modulation and every ``CFG.MU`` value: the three
+detector normalizers, the carrier loop with its frequency detector and
+acquisition state machine, and the 8-PSK and 16-APSK metrics of the
+demapper. ``CSTATUS.ACQUIRING`` is the carrier loop's ``acq`` after the
+carrier's last symbol.
+
+The ring-ratio constants are computed with the integer steps of
+:doc:`datapath` when a ``RING`` write completes, and they are stored with
+``RING``. The demapper's active copy of the constants is zero after reset,
+so the apply that first enables a carrier always restarts its averages. Any
+later apply that changes the constants restarts them as well, whatever the
+modulation. The 24-cycle ``RING`` stall is a property of the APB port and is
+left to the testbench, which reports the write in its completing cycle.
 
 Driver
 ~~~~~~
@@ -250,8 +254,37 @@ a rule of :doc:`interface` written out as expected values.
    * - NCO
      - The number of symbols over 5,000 samples equals the count from the
        sum of ``1 / W`` within one, for four steps with the loop gains at 0
-   * - QPSK decisions
-     - Hard bits and LLR signs of a noiseless point in each quadrant
+   * - QPSK and 8-PSK decisions
+     - Hard bits and LLR signs of a noiseless point in each quadrant, and
+       of each 8-PSK point, through the whole model
+   * - Carrier loop decisions
+     - For every modulation and 200,000 random symbols away from the sector
+       lines, the stripped symbol equals ``z`` times the conjugate of the
+       nearest point found with ``atan2`` within 3 LSB, the lock vote
+       matches the half-sector window and the phase error is the quadrature
+       part (0 on the 16-APSK inner ring)
+   * - Frequency detector
+     - A QPSK symbol pair at ``A_NOM`` turning by ``f`` gives
+       ``2^11 sin(2 pi f)`` within 2 LSB
+   * - Acquisition
+     - A QPSK carrier turning by 0.006, -0.012 and 0.02 turn per symbol
+       ends with ``FREQ`` within 1% of the rotation, lock and
+       ``ACQUIRING`` = 0 after at least 256 symbols in acquisition. With
+       ``FLL_MANT`` = 0 ``ACQUIRING`` never reads 1
+   * - Normalizers
+     - CORDIC rails within 1 LSB of ``A_NOM x / |x|`` and reciprocal rails
+       within 1 LSB of ``sat_16(A_NOM^2 x / max(|x|^2, R))`` over 300,000
+       log-uniform inputs, full scale and seven ``RHO_MIN`` values. A zero
+       input gives 0
+   * - Ring-ratio unit
+     - ``RING`` 0x2DA gives 0x53D6_486E_1967. For all 2048 values, ``R1``,
+       ``R2`` and ``1 / (2 - k_a)`` are within 1 LSB of a floating-point
+       computation, and the saturated values are exactly ``RING`` 0x000 to
+       0x072
+   * - 8-PSK and 16-APSK metrics
+     - Every noiseless point decides its own label, and ``D_b / 4`` is
+       within 2 LSB of the exact max-log difference over all points for
+       noisy symbols at several held amplitudes
    * - Marked apply
      - For 40 consecutive commit cycles, the first symbol with the new
        ``MOD`` is the first on-time sample accepted in ``t + 1 - 16`` or
@@ -279,7 +312,27 @@ delay and not a resampled signal. The file formats, the signal model and
 the scenario keys are described in ``dv/gen/FORMAT.rst``.
 
 Scenarios are kept in ``dv/tests/cases`` and the generated files in
-``build/tb/stim``, which the make targets fill before a test runs.
+``build/tb/stim``, which the make targets fill before a test runs. With
+``"sets": "fit"`` a scenario loads coefficient sets from
+``rtl/gen/pzl_coef_gen.py`` for the roll-off and ratio of its carriers,
+merging the closest ratios of one roll-off when there are more than eight.
+The isolation scenarios keep the reset table, because fitted sets would
+depend on the other carriers.
+
+``make tb-generator`` checks the generator against independent
+computations: unit energy and zero inter-symbol interference of the pulse,
+unit mean energy and the EN 302 307-1 bit mapping of the constellations,
+the slot order, level, noise power, zero carriers and gap count of a
+generated stream, a carrier that keeps its samples when the others change,
+and the ``STEP`` values.
+
+``dv/gen/pzl_measure.py`` compares the hard decisions of BPSK and QPSK
+carriers with the transmitted labels. It searches the symbol offset and the
+phase ambiguity, leaves out the acquisition, and counts only symbols whose
+pulse lies inside the stream, since the tests loop it. ``make tb-ser`` runs
+``random_qpsk`` on both builds with ``+BEATS_FILE`` and prints the symbol
+error rate of every carrier. It is a measurement, and no test depends on
+it.
 
 .. list-table::
    :header-rows: 1
@@ -387,10 +440,18 @@ every enabled carrier must be within 3% of the samples divided by
      - Compare the status registers with the model on every read
    * - ``+TRACE_CARRIER=c``
      - Print every beat of carrier ``c`` with its decoded fields
+   * - ``+BEATS_FILE=path``
+     - Write every received beat as carrier, ``SEQ`` and hexadecimal word
 
 A test fails on any testbench error, on a failed assertion of a bound
 checker, and on the watchdog. It prints ``TEST PASSED`` or ``TEST FAILED``
-and returns a non-zero status on failure.
+and returns a non-zero status on failure. Coverage of each run is written
+next to its log, and ``make tb-coverage`` merges it.
+
+The clock starts high and ``rst_n`` falls at the first falling edge, so the
+reset has a real edge even with random initial values. The outputs are not
+checked at the first rising edge, because a flop behind the reset
+synchronizer that starts at a random value is only reset by that edge.
 
 Test plan
 ---------

@@ -311,7 +311,7 @@ Ring-ratio unit
 ~~~~~~~~~~~~~~~
 
 Each carrier's ``ctx_shadow_apsk`` word holds the constants that
-`pzl_demap`_ defines for the ring ratio ``gamma`` in ``RING``. They are
+the demapper section defines for the ring ratio ``gamma`` in ``RING``. They are
 derived by one sequential unit shared by all carriers, which runs while an
 accepted ``RING`` write is stalled. The word is loaded together with
 ``RING`` at the end of the completing cycle ``t``, so both read the new value

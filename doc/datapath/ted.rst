@@ -286,6 +286,7 @@ Loop filter
 ``TLOOP`` holds the proportional gain ``Kp = KP_MANT * 2^-(KP_SHIFT + 8)`` and
 the integral gain ``Ki = KI_MANT * 2^-(KI_SHIFT + 8)``, both in input samples
 per unit of ``u * 2^-13``. ``TPULL`` is the integrator range in Q2.30.
+
 .. list-table::
    :header-rows: 1
    :widths: 14 64 8 14
