@@ -13,6 +13,8 @@ rtl/pzl_interp.v
 rtl/pzl_ted_lock.v
 rtl/pzl_ted_loop.v
 rtl/pzl_ted.v
+rtl/pzl_cpr_detect.v
+rtl/pzl_cpr_loop.v
 rtl/pzl_cpr.v
 rtl/pzl_demap_metric.v
 rtl/pzl_demap_est.v

@@ -86,10 +86,22 @@ module pzl_cpr_checker #(
     cpr_applied_valid == (valid_s0 && apply_s0) && (!cpr_applied_valid || cpr_applied_slot == slot_s0))
   else $error("pzl_cpr: apply report does not match the loaded token");
 
+  // cycles since reset, so that $past never looks into the reset
+  reg [4:0] cycles_since_reset;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycles_since_reset <= 5'd0;
+    end else if (cycles_since_reset != 5'd31) begin
+      cycles_since_reset <= cycles_since_reset + 5'd1;
+    end
+  end
+
   // the state is written a fixed time after its read, within the spacing of a carrier's tokens
   pzl_cpr_write_timing :
   assert property (@(posedge clk) disable iff (!rst_n)
-    write_s14 == $past(valid_s0, PZL_CPR_WRITE_STAGE)
+    cycles_since_reset < PZL_CPR_WRITE_STAGE
+    || write_s14 == $past(valid_s0, PZL_CPR_WRITE_STAGE)
     && (!write_s14 || slot_s14 == $past(slot_s0, PZL_CPR_WRITE_STAGE)))
   else $error("pzl_cpr: write of slot %0d not %0d cycles after its read", slot_s14, PZL_CPR_WRITE_STAGE);
 

@@ -2,6 +2,8 @@ CPR_TEST_DIR ?= build/unit-cpr
 CPR_TEST_CARRIERS := 8
 
 CPR_TEST_SOURCES := \
+	rtl/pzl_cpr_detect.v \
+	rtl/pzl_cpr_loop.v \
 	rtl/pzl_cpr.v \
 	dv/checkers/pzl_cpr_checker.sv
 
