@@ -342,14 +342,14 @@ it.
      - Content
    * - ``random_qpsk``
      - QPSK, mu = 1, ratio 2.2 to 4.0, drift up to 500 ppm, offset up to
-       0.002 cycle per symbol, Es/N0 12 to 25 dB
+       0.002 cycle per symbol, Es/N0 12 to 25 dB, fitted coefficient sets
    * - ``random_mixed``
      - Every modulation and detector mode, random ring ratio
    * - ``ratio_edges``
      - Ratios of exactly 2.2 and 4.0 on alternate carriers
    * - ``nco_drift``
-     - Drift of +-1,500 and +-1,900 ppm, long enough for several interpolant
-       slips
+     - Drift of +-1,500 and +-1,900 ppm, long enough for the timing NCO to
+       gain or lose several interpolants
    * - ``all_zero``
      - Valid samples of value zero on every carrier
    * - ``gaps``
@@ -400,6 +400,9 @@ then the stimulus for the next cycle. Test threads wait on an event that
 the clock loop raises after this, so a test always sees the checks of the
 cycle it waited for.
 
+A test starts with ``rst_n`` low for 20 cycles. The reset in ``reset_mid``
+lasts 5 cycles and starts between two clock edges.
+
 The model is called from the first cycle after the internal reset, in which
 ``pready`` rises. ``s_axis_tready`` must rise exactly one cycle later, and
 the model sees ``tvalid`` only while ``s_axis_tready`` is high. A reset
@@ -449,9 +452,11 @@ and returns a non-zero status on failure. Coverage of each run is written
 next to its log, and ``make tb-coverage`` merges it.
 
 The clock starts high and ``rst_n`` falls at the first falling edge, so the
-reset has a real edge even with random initial values. The outputs are not
-checked at the first rising edge, because a flop behind the reset
-synchronizer that starts at a random value is only reset by that edge.
+reset has a real edge even with random initial values. Neither the
+testbench nor the bound assertions check the first rising edge, because a
+flop behind the reset synchronizer that starts at a random value sees no
+falling reset edge and is only reset by that clock edge. From the second
+edge on, every check is active.
 
 Test plan
 ---------
@@ -518,6 +523,8 @@ stimulus so that no carrier sees gaps at the end.
    * - ``rand_init``
      - ``random_qpsk`` with every register and memory at a random initial
        value (``+verilator+rand+reset+2``)
+   * - ``generator``
+     - The generator checks described in `Stimulus generator`_
    * - ``apb_rules``
      - Unmapped addresses, every partial ``pstrb``, read-only registers,
        reserved bits of every writable register, the 24-cycle ``RING``

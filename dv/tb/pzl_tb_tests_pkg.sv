@@ -1,0 +1,698 @@
+`timescale 1ns / 1ps
+
+package pzl_tb_tests_pkg;
+
+  import pzl_tb_pkg::*;
+
+  class pzl_test;
+    pzl_env env;
+    int num_carriers;
+
+    function new(pzl_env environment);
+      env = environment;
+      num_carriers = environment.num_carriers;
+    endfunction
+
+    virtual task body();
+    endtask
+
+    task run_stream(string scenario, int extra_cycles = 0);
+      env.start(scenario);
+      env.wait_cycles(env.source.words.size() + extra_cycles);
+    endtask
+
+    task expect_clean_counters(int mask);
+      env.expect_read(REG_SLOT_ERRORS, 0);
+      for (int c = 0; c < num_carriers; c++)
+        if (mask[c]) begin
+          env.expect_read(carrier_reg(c, CREG_GAPS), 0);
+          env.expect_read(carrier_reg(c, CREG_DROPS), 0);
+        end
+    endtask
+
+    function int pick_carrier(int index);
+      return index % num_carriers;
+    endfunction
+  endclass
+
+  // every carrier, random ratio and offsets, no backpressure
+  class pzl_test_stream extends pzl_test;
+    string scenario;
+
+    function new(pzl_env environment, string name);
+      super.new(environment);
+      scenario = name;
+    endfunction
+
+    virtual task body();
+      int mask;
+      env.source.loop = 1;
+      run_stream(scenario);
+      mask = env.enabled_mask();
+      env.drain();
+      env.check_symbol_rate(mask);
+      expect_clean_counters(mask);
+      if (env.beats_seen == 0) fail("no output beats at all");
+    endtask
+  endclass
+
+  class pzl_test_all_zero extends pzl_test;
+    function new(pzl_env environment);
+      super.new(environment);
+    endfunction
+
+    virtual task body();
+      int mask;
+      env.source.loop = 1;
+      run_stream("all_zero");
+      mask = env.enabled_mask();
+      env.drain();
+      env.check_symbol_rate(mask);
+      expect_clean_counters(mask);
+      if (env.beats_seen == 0) fail("no output beats for all-zero input");
+    endtask
+  endclass
+
+  class pzl_test_gaps extends pzl_test;
+    function new(pzl_env environment);
+      super.new(environment);
+    endfunction
+
+    task check_gap_counters();
+      for (int c = 0; c < num_carriers; c++) begin
+        int count_before;
+        int value;
+        count_before = env.gaps_seen[c];
+        env.wait_cycles(8);
+        env.read_value(carrier_reg(c, CREG_GAPS), value);
+        if (value < count_before || value > env.gaps_seen[c])
+          fail($sformatf("carrier %0d: GAPS %0d, port shows %0d to %0d", c, value, count_before,
+                         env.gaps_seen[c]));
+      end
+    endtask
+
+    virtual task body();
+      int mask;
+      int status;
+      env.source.loop = 1;
+      env.start("gaps");
+      mask = env.enabled_mask();
+      env.source.gap_ppm = 20000;
+      for (int burst = 0; burst < 12; burst++) begin
+        env.wait_cycles(1500 + env.rng.below(1500));
+        env.source.forced_gaps = 1 + env.rng.below(4 * num_carriers);
+      end
+      env.source.gap_ppm = 0;
+      env.wait_cycles(200);
+      check_gap_counters();
+      env.read_value(REG_IRQ_STATUS, status);
+      if (!status[IRQ_GAP]) fail("IRQ_STATUS.GAP not set after gaps");
+      env.drain();
+      env.check_symbol_rate(mask);
+      if (env.source.inserted_gaps == 0) fail("no gaps were inserted");
+    endtask
+  endclass
+
+  class pzl_test_backpressure extends pzl_test;
+    string scenario;
+    int cycles;
+
+    function new(pzl_env environment, string name, int run_cycles);
+      super.new(environment);
+      scenario = name;
+      cycles = run_cycles;
+    endfunction
+
+    virtual task body();
+      int mask;
+      int status;
+      int total = 0;
+      env.scoreboard.drops_allowed = 1;
+      env.source.loop = 1;
+      env.sink.ready_percent = 70;
+      env.sink.stall_ppm = 2000;
+      env.sink.stall_max = 40 * num_carriers;
+      env.start(scenario);
+      mask = env.enabled_mask();
+      env.wait_cycles(cycles > 0 ? cycles : env.source.words.size());
+      env.drain();
+      env.check_symbol_rate(mask);
+      for (int c = 0; c < num_carriers; c++) begin
+        int value;
+        total += env.scoreboard.dropped[c];
+        env.read_value(carrier_reg(c, CREG_DROPS), value);
+        if (value != (env.scoreboard.dropped[c] > 65535 ? 65535 : env.scoreboard.dropped[c]))
+          fail($sformatf("carrier %0d: DROPS %0d, %0d symbols missing at the sink", c, value,
+                         env.scoreboard.dropped[c]));
+      end
+      env.read_value(REG_IRQ_STATUS, status);
+      if (total == 0) fail("backpressure produced no drops");
+      else if (!status[IRQ_DROP]) fail("IRQ_STATUS.DROP not set after drops");
+    endtask
+  endclass
+
+  class pzl_test_seq_wrap extends pzl_test_backpressure;
+    function new(pzl_env environment);
+      super.new(environment, "wrap", 0);
+    endfunction
+
+    virtual task body();
+      int wrapped = 0;
+      // at 2.2 samples per symbol, 65,536 symbols take 2.2 * 65,536 * N cycles
+      cycles = int'(2.2 * 65536.0 * real'(num_carriers)) + 20000;
+      super.body();
+      foreach (env.scoreboard.wraps[c]) wrapped += env.scoreboard.wraps[c];
+      if (wrapped == 0) fail("no carrier wrapped its sequence number");
+    endtask
+  endclass
+
+  // one carrier bit-identical while every other carrier changes
+  class pzl_test_isolation extends pzl_test;
+    function new(pzl_env environment);
+      super.new(environment);
+    endfunction
+
+    virtual task body();
+      int target = 3;
+      bit [63:0] first[$];
+      bit [63:0] second[$];
+      int common;
+      env.scoreboard.record_enable = 1;
+      env.source.loop = 1;
+
+      run_stream("isolation_a");
+      env.drain(600);
+      first = env.scoreboard.recorded[target];
+      env.scoreboard.recorded[target].delete();
+
+      run_stream("isolation_b");
+      env.drain(600);
+      second = env.scoreboard.recorded[target];
+
+      common = first.size() < second.size() ? first.size() : second.size();
+      if (common < 100) fail($sformatf("isolation: only %0d beats to compare", common));
+      if (first.size() > common + 1 || second.size() > common + 1)
+        fail($sformatf("isolation: %0d beats in the first run, %0d in the second", first.size(),
+                       second.size()));
+      for (int k = 0; k < common; k++)
+        if (first[k] != second[k]) begin
+          fail($sformatf("isolation: carrier %0d beat %0d is %016h, then %016h", target, k,
+                         first[k], second[k]));
+          break;
+        end
+    endtask
+  endclass
+
+  class pzl_test_commit_disabled extends pzl_test;
+    function new(pzl_env environment);
+      super.new(environment);
+    endfunction
+
+    virtual task body();
+      int target = pick_carrier(2);
+      int cfg;
+      int commit;
+      bit [63:0] beat;
+      env.scoreboard.record_enable = 1;
+      env.source.loop = 1;
+      env.reset();
+      env.source.load({env.stim_path("random_qpsk"), ".bin"});
+      env.configure("random_qpsk", 0);
+      cfg = env.shadow_cfg[target];
+      env.write_ok(carrier_reg(target, CREG_CFG), cfg & ~1);
+      env.write_ok(REG_COMMIT, (1 << num_carriers) - 1);
+      env.wait_commit_clear((1 << num_carriers) - 1, 64);
+      env.source.running = 1;
+      env.wait_cycles(3000);
+      if (env.scoreboard.matched[target] != 0) fail("disabled carrier produced beats");
+
+      // commit to the disabled carrier, which stays disabled
+      // The direct apply is in t + 2, so COMMIT reads pending in t + 2 and clear from t + 3.
+      env.write_ok(carrier_reg(target, CREG_TLOOP), 'h0C80_0A80);
+      env.write_ok(REG_COMMIT, 1 << target);
+      env.read_value(REG_COMMIT, commit);
+      if (!commit[target]) fail("COMMIT clear two cycles after the commit write");
+      env.read_value(REG_COMMIT, commit);
+      if (commit[target]) fail("COMMIT still pending four cycles after a direct apply");
+      env.wait_cycles(1000);
+      if (env.scoreboard.matched[target] != 0) fail("carrier produced beats while disabled");
+
+      // then enable
+      env.write_ok(carrier_reg(target, CREG_CFG), cfg | 1);
+      env.write_ok(REG_COMMIT, 1 << target);
+      env.wait_commit_clear(1 << target, 16);
+      env.samples_processed[target] = 0;
+      env.wait_cycles(4000);
+      env.drain();
+      env.check_symbol_rate(1 << target);
+      if (env.scoreboard.recorded[target].size() == 0) fail("enabled carrier produced nothing");
+      else begin
+        beat = env.scoreboard.recorded[target][0];
+        if (beat[47:32] != 0 || beat[48])
+          fail($sformatf("first beat after enable has SEQ %0d DROP %0d", beat[47:32], beat[48]));
+      end
+    endtask
+  endclass
+
+  class pzl_test_disable_reenable extends pzl_test;
+    function new(pzl_env environment);
+      super.new(environment);
+    endfunction
+
+    virtual task body();
+      int target = pick_carrier(1);
+      int cfg;
+      int status;
+      int count_before;
+      int last_seq;
+      bit [63:0] beat;
+      env.scoreboard.record_enable = 1;
+      env.source.loop = 1;
+      env.start("random_qpsk");
+      env.wait_cycles(5000);
+      cfg = env.shadow_cfg[target];
+
+      env.write_ok(carrier_reg(target, CREG_CFG), cfg & ~1);
+      env.write_ok(REG_COMMIT, 1 << target);
+      env.wait_commit_clear(1 << target, env.marked_commit_limit() + DRAIN_CYCLES);
+      env.wait_cycles(400);
+      env.read_value(carrier_reg(target, CREG_CSTATUS), status);
+      if (status[2]) fail("CSTATUS.ENABLED still set after disable");
+      count_before = env.scoreboard.recorded[target].size();
+      if (count_before == 0) fail("no beats count_before the disable");
+      else last_seq = int'(env.scoreboard.recorded[target][count_before-1][47:32]);
+      env.wait_cycles(2000);
+      if (env.scoreboard.recorded[target].size() != count_before)
+        fail("beats of a disabled carrier");
+
+      env.write_ok(carrier_reg(target, CREG_CFG), cfg | 1);
+      env.write_ok(REG_COMMIT, 1 << target);
+      env.wait_commit_clear(1 << target, 16);
+      env.wait_cycles(4000);
+      env.drain();
+      if (env.scoreboard.recorded[target].size() <= count_before)
+        fail("no beats after enable");
+      else begin
+        beat = env.scoreboard.recorded[target][count_before];
+        if (int'(beat[47:32]) != (last_seq + 1) % 65536 || beat[48])
+          fail($sformatf("SEQ %0d DROP %0d after re-enable, last SEQ count_before was %0d",
+                         beat[47:32], beat[48], last_seq));
+      end
+    endtask
+  endclass
+
+  class pzl_test_pending_write extends pzl_test;
+    function new(pzl_env environment);
+      super.new(environment);
+    endfunction
+
+    virtual task body();
+      int target = pick_carrier(0);
+      int commit;
+      int step;
+      int set;
+      int word;
+      bit error;
+      bit [7:0] used_sets = 0;
+      env.source.loop = 1;
+      env.start("random_qpsk");
+      env.wait_cycles(4000);
+      step = env.shadow_step[target];
+      set = (env.shadow_cfg[target] >> 5) & 7;
+
+      env.write_ok(carrier_reg(target, CREG_STEP), step + 1024);
+      env.write_ok(REG_COMMIT, 1 << target);
+      env.read_value(REG_COMMIT, commit);
+      if (!commit[target]) fail("COMMIT does not read pending right after a marked commit");
+      else begin
+        env.write_refused(carrier_reg(target, CREG_STEP), step);
+        env.write_refused(carrier_reg(target, CREG_CFG), env.shadow_cfg[target]);
+        env.write_refused(carrier_reg(target, CREG_TLOOP), 'h0C80_0A80);
+        env.write_ok(REG_COMMIT, 1 << target);
+      end
+      env.read_value(COEF_BASE + COEF_SET_STRIDE * set, word);
+      env.write_refused(COEF_BASE + COEF_SET_STRIDE * set, word);
+      env.wait_commit_clear(1 << target, env.marked_commit_limit());
+      env.write_ok(carrier_reg(target, CREG_STEP), step);
+      env.write_ok(REG_COMMIT, 1 << target);
+      env.wait_commit_clear(1 << target, env.marked_commit_limit());
+
+      // a set that no carrier selects can be written
+      for (int c = 0; c < num_carriers; c++) used_sets[(env.shadow_cfg[c] >> 5) & 7] = 1;
+      for (int s = 0; s < 8; s++)
+        if (!used_sets[s]) begin
+          env.read_value(COEF_BASE + COEF_SET_STRIDE * s + 4, word);
+          env.write_ok(COEF_BASE + COEF_SET_STRIDE * s + 4, word);
+          break;
+        end
+      env.wait_cycles(3000);
+      env.drain();
+    endtask
+  endclass
+
+  class pzl_test_reconfig extends pzl_test;
+    function new(pzl_env environment);
+      super.new(environment);
+    endfunction
+
+    virtual task body();
+      int target = num_carriers / 2 + 1;
+      int step;
+      env.source.loop = 1;
+      env.start("random_qpsk");
+      env.wait_cycles(5000);
+      step = env.shadow_step[target];
+      env.write_ok(carrier_reg(target, CREG_STEP), step + (step >>> 11));
+      env.write_ok(carrier_reg(target, CREG_TLOOP), 'h0B80_0980);
+      env.write_ok(carrier_reg(target, CREG_CLOOP), 'h0980_0580);
+      env.write_ok(REG_COMMIT, 1 << target);
+      env.wait_commit_clear(1 << target, env.marked_commit_limit());
+      env.wait_cycles(5000);
+      env.write_ok(carrier_reg(target, CREG_STEP), step);
+      env.write_ok(REG_COMMIT, 1 << target);
+      env.wait_commit_clear(1 << target, env.marked_commit_limit());
+      env.wait_cycles(3000);
+      env.drain();
+    endtask
+  endclass
+
+  class pzl_test_resync extends pzl_test;
+    function new(pzl_env environment);
+      super.new(environment);
+    endfunction
+
+    virtual task body();
+      int value;
+      int status;
+      int polls = 0;
+      int errors_count_before;
+      env.source.loop = 1;
+      env.start("random_qpsk");
+      env.wait_cycles(3000);
+
+      // one slot error
+      env.source.forced_slot_errors = 1;
+      env.wait_cycles(50);
+      env.read_value(REG_SLOT_ERRORS, value);
+      if (value != env.slot_errors_seen || value == 0)
+        fail($sformatf("SLOT_ERRORS %0d, port shows %0d", value, env.slot_errors_seen));
+      env.read_value(REG_IRQ_STATUS, status);
+      if (!status[IRQ_SLOT_ERROR]) fail("IRQ_STATUS.SLOT_ERROR not set");
+      env.write_ok(REG_IRQ_STATUS, 1 << IRQ_SLOT_ERROR);
+      env.write_ok(REG_SLOT_ERRORS, 0);
+
+      // slip the stream, then resync
+      env.source.position += 3;
+      env.wait_cycles(400);
+      if (env.slot_errors_seen < 100) fail("stream slip caused no slot errors");
+      env.write_ok(REG_CTRL, 1);
+      env.read_value(REG_STATUS, status);
+      if (!status[1]) fail("STATUS.RESYNC not set after the resync write");
+      forever begin
+        env.read_value(REG_STATUS, status);
+        if (status[0] && !status[1]) break;
+        polls++;
+        if (polls > num_carriers + 16) begin
+          fail($sformatf("STATUS %08h long after resync", status));
+          break;
+        end
+      end
+      errors_count_before = env.slot_errors_seen;
+      env.wait_cycles(3000);
+      if (env.slot_errors_seen != errors_count_before) fail("slot errors after resync");
+      env.drain();
+    endtask
+  endclass
+
+  class pzl_test_reset_mid extends pzl_test;
+    function new(pzl_env environment);
+      super.new(environment);
+    endfunction
+
+    virtual task body();
+      int data;
+      bit error;
+      int status;
+      env.source.loop = 1;
+      env.start("random_qpsk");
+      env.wait_cycles(4000);
+
+      // assert between edges with an apb read in its access phase
+      fork
+        env.read(REG_ID, data, error);
+        begin
+          #0.5 env.vif.rst_n = 1'b0;
+          env.wait_cycles(5);
+          env.vif.rst_n <= 1'b1;
+        end
+      join
+      env.wait_cycles(2);
+      if (error || data != ID_VALUE) fail($sformatf("read across reset: %08h PSLVERR %0d", data,
+                                                    error));
+      if (env.last_apb_complete != env.first_post_reset)
+        fail($sformatf("read across reset completed in cycle %0d, first cycle after reset %0d",
+                       env.last_apb_complete, env.first_post_reset));
+
+      env.read_value(REG_STATUS, status);
+      if (!status[0]) fail("not aligned by the sample after reset");
+      env.expect_read(REG_COMMIT, 0);
+      env.expect_read(REG_IRQ_STATUS, 0);
+      env.expect_read(REG_SLOT_ERRORS, 0);
+      for (int c = 0; c < num_carriers; c++) begin
+        env.expect_read(carrier_reg(c, CREG_CFG), CFG_RESET);
+        env.expect_read(carrier_reg(c, CREG_STEP), 'h8000_0000);
+        env.expect_read(carrier_reg(c, CREG_GAPS), 0);
+        env.expect_read(carrier_reg(c, CREG_DROPS), 0);
+      end
+
+      env.configure("random_qpsk");
+      env.wait_commit_clear((1 << num_carriers) - 1, 64);
+      env.wait_cycles(5000);
+      env.drain();
+    endtask
+  endclass
+
+  class pzl_test_apb_rules extends pzl_test;
+    function new(pzl_env environment);
+      super.new(environment);
+    endfunction
+
+    task expect_unmapped(int addr);
+      int data;
+      bit error;
+      env.read(addr, data, error);
+      if (!error || data != 0)
+        fail($sformatf("read of unmapped %04h: %08h PSLVERR %0d", addr, data, error));
+      env.write_refused(addr, 'h1234_5678);
+    endtask
+
+    task expect_mask(int addr, int mask, int restore);
+      env.write_ok(addr, -1);
+      env.expect_read(addr, mask);
+      env.write_ok(addr, 0);
+      env.expect_read(addr, 0);
+      env.write_ok(addr, restore);
+    endtask
+
+    virtual task body();
+      int data;
+      int value;
+      int reads;
+      bit error;
+      env.reset();
+      env.expect_read(REG_ID, ID_VALUE);
+      env.expect_read(REG_BUILD, num_carriers);
+      if (env.apb.last_wait != 0) fail("read with wait states");
+
+      // unmapped
+      expect_unmapped('h038);
+      expect_unmapped('h0FC);
+      expect_unmapped(carrier_reg(0, 'h1C));
+      expect_unmapped(carrier_reg(0, 'h38));
+      expect_unmapped(carrier_reg(num_carriers - 1, 'h3C));
+      if (CARRIER_BASE + CARRIER_STRIDE * num_carriers < COEF_BASE)
+        expect_unmapped(carrier_reg(num_carriers, CREG_CFG));
+      expect_unmapped(COEF_BASE + 4 * 21);
+      expect_unmapped(COEF_BASE + COEF_SET_STRIDE * 7 + 4 * 31);
+      expect_unmapped(COEF_BASE + COEF_SET_STRIDE * 8);
+      expect_unmapped('h2000);
+      expect_unmapped('hFFFC);
+
+      // strobes
+      for (int strb = 0; strb < 15; strb++)
+        env.write_refused(carrier_reg(0, CREG_CFG), 'h0000_0023, 4'(strb));
+      env.expect_read(carrier_reg(0, CREG_CFG), CFG_RESET);
+
+      // read-only
+      env.write_refused(REG_ID, 0);
+      env.write_refused(REG_BUILD, 0);
+      env.write_refused(REG_STATUS, 3);
+      env.write_refused(carrier_reg(1, CREG_CSTATUS), 0);
+      env.write_refused(carrier_reg(1, CREG_ESN0), 0);
+      env.write_refused(carrier_reg(1, CREG_FREQ), 0);
+      env.write_refused(carrier_reg(1, CREG_AGC_GAIN), 0);
+      env.expect_read(REG_ID, ID_VALUE);
+
+      // reserved bits
+      expect_mask(REG_IRQ_ENABLE, 'h1F, 0);
+      expect_mask(REG_AGC, 'h001F_1FFF, 'h0004_0400);
+      expect_mask(REG_TLOCK, 'h000F_FFFF, 'h0008_2040);
+      expect_mask(REG_CLOCK, 'h000F_FFFF, 'h0008_4060);
+      expect_mask(REG_EST, 'h00FF_FFFF, 'h0010_0A08);
+      expect_mask(carrier_reg(1, CREG_CFG), 'hFF, CFG_RESET);
+      expect_mask(carrier_reg(1, CREG_STEP), -1, 'h8000_0000);
+      expect_mask(carrier_reg(1, CREG_TLOOP), 'h1FFF_1FFF, 'h0C80_0A80);
+      expect_mask(carrier_reg(1, CREG_TPULL), 'h00FF_FFFF, 'h0041_8937);
+      expect_mask(carrier_reg(1, CREG_CLOOP), 'h1FFF_1FFF, 'h0A80_0680);
+      expect_mask(carrier_reg(1, CREG_CACQ), 'h00FF_1FFF, 'h0088_0A80);
+      env.expect_read(REG_CTRL, 0);
+
+      // coefficient words
+      env.read_value(COEF_BASE + COEF_SET_STRIDE * 7 + 4 * 20, data);
+      env.write_ok(COEF_BASE + COEF_SET_STRIDE * 7 + 4 * 20, 'h8001);
+      env.expect_read(COEF_BASE + COEF_SET_STRIDE * 7 + 4 * 20, 'hFFFF_8001);
+      env.write_ok(COEF_BASE + COEF_SET_STRIDE * 7 + 4 * 20, data);
+
+      // counters and interrupt against a steady gap on carrier 0
+      env.source.load({env.stim_path("random_qpsk"), ".bin"});
+      env.source.loop = 1;
+      env.configure("random_qpsk", 0);
+      for (int c = 1; c < num_carriers; c++)
+        env.write_ok(carrier_reg(c, CREG_CFG), env.shadow_cfg[c] & ~1);
+      env.write_ok(REG_COMMIT, (1 << num_carriers) - 1);
+      env.wait_commit_clear((1 << num_carriers) - 1, 64);
+      env.source.running = 1;
+      env.wait_cycles(200);
+      env.source.gap_ppm = 1000000;
+      env.wait_cycles(20 * num_carriers);
+      env.read_value(carrier_reg(0, CREG_GAPS), value);
+      if (value < 15) fail($sformatf("GAPS %0d after 20 gap slots", value));
+      env.write_ok(REG_IRQ_ENABLE, 1 << IRQ_GAP);
+      env.wait_cycles(3);
+      if (env.vif.irq !== 1'b1) fail("irq low with GAP pending and enabled");
+      env.write_ok(REG_IRQ_ENABLE, 0);
+      env.wait_cycles(3);
+      if (env.vif.irq !== 1'b0) fail("irq high with every source disabled");
+
+      for (int phase = 0; phase < num_carriers + 2; phase++) begin
+        longint cleared;
+        env.wait_cycles(phase);
+        env.write_ok(carrier_reg(0, CREG_GAPS), 0);
+        cleared = env.last_apb_complete;
+        env.read_value(carrier_reg(0, CREG_GAPS), value);
+        reads = int'(env.last_apb_complete - cleared) / num_carriers + 2;
+        if (value > reads)
+          fail($sformatf("GAPS %0d right after a clear", value));
+      end
+      env.write_ok(REG_IRQ_STATUS, 'h1F);
+      env.source.gap_ppm = 0;
+      env.wait_cycles(200);
+      env.read(REG_IRQ_STATUS, data, error);
+      env.drain(400);
+
+      // ring ratio write stalls, last because a bound checker stops the run on a wrong stall
+      env.write_ok(carrier_reg(2, CREG_RING), 'h0000_0290);
+      if (env.apb.last_wait != RING_STALL)
+        fail($sformatf("RING write waited %0d cycles", env.apb.last_wait));
+      env.expect_read(carrier_reg(2, CREG_RING), 'h290);
+      env.write_ok(carrier_reg(2, CREG_STEP), 'h4666_6666);
+      if (env.apb.last_wait != 0) fail("STEP write with wait states");
+      env.wait_cycles(20);
+    endtask
+  endclass
+
+  task automatic run(virtual pzl_tb_if bus, int carriers);
+    string name;
+    int seed;
+    int max_cycles;
+    pzl_env env;
+    pzl_test test;
+
+    if (!$value$plusargs("TEST=%s", name)) name = "random_qpsk";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 3_000_000;
+    env = new(bus, carriers, longint'(seed));
+
+    case (name)
+      "random_qpsk", "rand_init": begin
+        pzl_test_stream t = new(env, "random_qpsk");
+        test = t;
+      end
+      "random_mixed", "ratio_edges", "nco_drift": begin
+        pzl_test_stream t = new(env, name);
+        test = t;
+      end
+      "all_zero": begin
+        pzl_test_all_zero t = new(env);
+        test = t;
+      end
+      "gaps": begin
+        pzl_test_gaps t = new(env);
+        test = t;
+      end
+      "backpressure": begin
+        pzl_test_backpressure t = new(env, "random_mixed", 0);
+        test = t;
+      end
+      "seq_wrap": begin
+        pzl_test_seq_wrap t = new(env);
+        test = t;
+      end
+      "isolation": begin
+        pzl_test_isolation t = new(env);
+        test = t;
+      end
+      "commit_disabled": begin
+        pzl_test_commit_disabled t = new(env);
+        test = t;
+      end
+      "disable_reenable": begin
+        pzl_test_disable_reenable t = new(env);
+        test = t;
+      end
+      "pending_write": begin
+        pzl_test_pending_write t = new(env);
+        test = t;
+      end
+      "reconfig": begin
+        pzl_test_reconfig t = new(env);
+        test = t;
+      end
+      "resync": begin
+        pzl_test_resync t = new(env);
+        test = t;
+      end
+      "reset_mid": begin
+        pzl_test_reset_mid t = new(env);
+        test = t;
+      end
+      "apb_rules": begin
+        pzl_test_apb_rules t = new(env);
+        test = t;
+      end
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+
+    $display("test %s, seed %0d, %0d carriers", name, seed, carriers);
+    @(negedge env.vif.clk);
+    fork
+      env.clock_loop();
+      begin
+        env.wait_cycles(max_cycles);
+        fail($sformatf("watchdog: %0d cycles", max_cycles));
+        env.report();
+        $fatal(1, "TEST FAILED: %s", name);
+      end
+    join_none
+
+    test.body();
+    env.report();
+    if (errors == 0) begin
+      $display("TEST PASSED: %s", name);
+      $finish;
+    end else begin
+      $fatal(1, "TEST FAILED: %s, %0d errors", name, errors);
+    end
+  endtask
+
+endpackage
