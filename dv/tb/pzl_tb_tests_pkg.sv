@@ -424,6 +424,54 @@ package pzl_tb_tests_pkg;
     endtask
   endclass
 
+  // resync with the source idle, and a commit to a running carrier while the pipeline is empty
+  class pzl_test_resync_idle extends pzl_test;
+    function new(pzl_env environment);
+      super.new(environment);
+    endfunction
+
+    virtual task body();
+      int target = num_carriers / 2;
+      int status;
+      int step;
+      int polls = 0;
+      env.source.loop = 1;
+      env.start("random_qpsk");
+      env.wait_cycles(3000);
+
+      // stop the source mid-symbol, then resync
+      env.source.running = 0;
+      env.write_ok(REG_CTRL, 1);
+      env.read_value(REG_STATUS, status);
+      if (!status[1]) fail("STATUS.RESYNC not set after the resync write");
+
+      // the commit can only apply once the pipeline is empty
+      step = env.shadow_step[target];
+      env.write_ok(carrier_reg(target, CREG_STEP), step + (step >>> 12));
+      env.write_ok(carrier_reg(target, CREG_TLOOP), 'h0B80_0980);
+      env.write_ok(REG_COMMIT, 1 << target);
+      env.wait_commit_clear(1 << target, DRAIN_CYCLES + 64);
+
+      // corrections still in flight return while the counter is stopped
+      env.wait_cycles(300);
+      env.read_value(REG_STATUS, status);
+      if (status[0] || !status[1]) fail($sformatf("STATUS %08h while the source is idle", status));
+
+      env.source.running = 1;
+      forever begin
+        env.read_value(REG_STATUS, status);
+        if (status[0] && !status[1]) break;
+        polls++;
+        if (polls > num_carriers + 16) begin
+          fail($sformatf("STATUS %08h long after the source resumed", status));
+          break;
+        end
+      end
+      env.wait_cycles(4000);
+      env.drain();
+    endtask
+  endclass
+
   class pzl_test_reset_mid extends pzl_test;
     function new(pzl_env environment);
       super.new(environment);
@@ -601,6 +649,222 @@ package pzl_tb_tests_pkg;
     endtask
   endclass
 
+  // a mu change on one carrier, against a run without it
+  class pzl_test_mu_change extends pzl_test;
+    string scenario;
+    int target;
+
+    function new(pzl_env environment, string name);
+      super.new(environment);
+      scenario = name;
+      target = 2;
+    endfunction
+
+    task run_once(bit change, int settle, int after, inout longint elapsed,
+                  output bit [63:0] beats[][$]);
+      int cfg;
+      int mu_code;
+      longint begin_cycle;
+      env.scoreboard.record_enable = 1;
+      foreach (env.scoreboard.recorded[c]) env.scoreboard.recorded[c].delete();
+      env.source.loop = 1;
+      env.start(scenario);
+      env.wait_cycles(settle);
+      begin_cycle = now;
+      if (change) begin
+        cfg = env.shadow_cfg[target];
+        mu_code = (cfg >> 3) & 3;
+        mu_code = mu_code == 2 ? 1 : 2;
+        env.write_ok(carrier_reg(target, CREG_CFG), (cfg & ~('h3 << 3)) | (mu_code << 3));
+        env.write_ok(REG_COMMIT, 1 << target);
+        env.wait_commit_clear(1 << target, env.marked_commit_limit());
+        elapsed = now - begin_cycle;
+      end else begin
+        env.wait_cycles(int'(elapsed));
+      end
+      env.wait_cycles(after);
+      env.drain(600);
+      beats = new[num_carriers];
+      foreach (beats[c]) beats[c] = env.scoreboard.recorded[c];
+    endtask
+
+    virtual task body();
+      bit [63:0] changed[][$];
+      bit [63:0] plain[][$];
+      int settle = 400 * num_carriers;
+      int after = 800 * num_carriers;
+      int differ = 0;
+      longint elapsed = 0;
+      run_once(1, settle, after, elapsed, changed);
+      run_once(0, settle, after, elapsed, plain);
+
+      // neighbours bit-identical, the target differs after the change
+      for (int c = 0; c < num_carriers; c++) begin
+        int common = changed[c].size() < plain[c].size() ? changed[c].size() : plain[c].size();
+        if (common < 200) begin
+          fail($sformatf("mu change: carrier %0d has only %0d beats to compare", c, common));
+          continue;
+        end
+        if (changed[c].size() > common + 2 || plain[c].size() > common + 2)
+          fail($sformatf("mu change: carrier %0d has %0d beats with the change, %0d without", c,
+                         changed[c].size(), plain[c].size()));
+        for (int k = 0; k < common; k++)
+          if (changed[c][k] != plain[c][k]) begin
+            if (c != target) begin
+              fail($sformatf("mu change: carrier %0d beat %0d is %016h, %016h without the change",
+                             c, k, changed[c][k], plain[c][k]));
+              break;
+            end
+            differ++;
+          end
+      end
+      if (differ == 0) fail($sformatf("mu change: carrier %0d beats unchanged", target));
+      else note($sformatf("mu change: %0d beats of carrier %0d differ", differ, target));
+    endtask
+  endclass
+
+  // carrier targets: a scenario from its own stimulus folder, played once
+  class pzl_test_carrier extends pzl_test;
+    string scenario;
+
+    function new(pzl_env environment);
+      super.new(environment);
+      if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "random_qpsk";
+    endfunction
+
+    // Stop the input with a resync so that no gap sample follows the stream.
+    task stop_input();
+      env.write_ok(REG_CTRL, 1);
+      env.source.running = 0;
+      env.wait_cycles(DRAIN_CYCLES + 64);
+    endtask
+
+    task resume_input();
+      env.source.running = 1;
+      env.wait_cycles(4 * num_carriers);
+    endtask
+
+    task play();
+      env.source.loop = 0;
+      env.start(scenario);
+      env.wait_cycles(env.source.words.size() - 8);
+      stop_input();
+    endtask
+
+    virtual task body();
+      play();
+      env.drain();
+      env.check_symbol_rate(env.enabled_mask());
+      if (env.beats_seen == 0) fail("no output beats at all");
+    endtask
+  endclass
+
+  // status readback at given cycles, compared with the model while the pipeline is quiet
+  class pzl_test_carrier_readback extends pzl_test_carrier;
+    function new(pzl_env environment);
+      super.new(environment);
+    endfunction
+
+    virtual task body();
+      string points;
+      int at[$];
+      int value = 0;
+      int elapsed = 0;
+      if (!$value$plusargs("READ_AT=%s", points)) points = "600";
+      for (int k = 0; k < points.len(); k++) begin
+        if (points[k] == ",") begin
+          at.push_back(value);
+          value = 0;
+        end else value = value * 10 + (points[k] - "0");
+      end
+      at.push_back(value);
+
+      env.source.loop = 0;
+      env.start(scenario);
+      foreach (at[p]) begin
+        env.wait_cycles(at[p] - elapsed);
+        elapsed = at[p];
+        stop_input();
+        env.strict_status = 1;
+        for (int c = 0; c < num_carriers; c++) begin
+          int status;
+          int esn0;
+          int freq;
+          int gain;
+          env.read_value(carrier_reg(c, CREG_CSTATUS), status);
+          env.read_value(carrier_reg(c, CREG_ESN0), esn0);
+          env.read_value(carrier_reg(c, CREG_FREQ), freq);
+          env.read_value(carrier_reg(c, CREG_AGC_GAIN), gain);
+          $display("readback %0d %0d %0d %0d %0d %0d %0d", at[p], c, status, esn0, freq, gain,
+                   env.scoreboard.matched[c]);
+        end
+        env.strict_status = $test$plusargs("STRICT_STATUS");
+        resume_input();
+      end
+      stop_input();
+      env.drain();
+      if (env.beats_seen == 0) fail("no output beats at all");
+    endtask
+  endclass
+
+  // one carrier changes modulation while the others run, then the same stream without the change
+  class pzl_test_carrier_switch extends pzl_test_carrier;
+    function new(pzl_env environment);
+      super.new(environment);
+    endfunction
+
+    virtual task body();
+      int target = 2;
+      int switch_at = 20000;
+      int cfg = 'h39;
+      int ring = 'h2DA;
+      bit [63:0] plain[][$];
+      int common;
+      void'($value$plusargs("SWITCH_CARRIER=%d", target));
+      void'($value$plusargs("SWITCH_AT=%d", switch_at));
+      void'($value$plusargs("SWITCH_CFG=%h", cfg));
+      void'($value$plusargs("SWITCH_RING=%h", ring));
+      env.scoreboard.record_enable = 1;
+
+      play();
+      env.drain();
+      plain = new[num_carriers];
+      foreach (plain[c]) begin
+        plain[c] = env.scoreboard.recorded[c];
+        env.scoreboard.recorded[c].delete();
+      end
+
+      // the switched run goes last, so that the beats file ends with it
+      env.source.loop = 0;
+      env.start(scenario);
+      env.wait_cycles(switch_at);
+      env.write_ok(carrier_reg(target, CREG_RING), ring);
+      env.write_ok(carrier_reg(target, CREG_CFG), cfg | (env.shadow_cfg[target] & 'hE0));
+      env.write_ok(REG_COMMIT, 1 << target);
+      env.wait_commit_clear(1 << target, env.marked_commit_limit());
+      env.wait_cycles(env.source.words.size() - env.source.position - 8);
+      stop_input();
+      env.drain();
+
+      for (int c = 0; c < num_carriers; c++) begin
+        if (c == target) continue;
+        common = plain[c].size() < env.scoreboard.recorded[c].size() ?
+                 plain[c].size() : env.scoreboard.recorded[c].size();
+        if (common < 100) fail($sformatf("carrier %0d: only %0d beats to compare", c, common));
+        if (plain[c].size() != env.scoreboard.recorded[c].size())
+          fail($sformatf("carrier %0d: %0d beats without the switch, %0d with it", c,
+                         plain[c].size(), env.scoreboard.recorded[c].size()));
+        for (int k = 0; k < common; k++)
+          if (plain[c][k] != env.scoreboard.recorded[c][k]) begin
+            fail($sformatf("carrier %0d beat %0d: %016h without the switch, %016h with it", c, k,
+                           plain[c][k], env.scoreboard.recorded[c][k]));
+            break;
+          end
+      end
+      $display("switch carrier %0d at cycle %0d", target, switch_at);
+    endtask
+  endclass
+
   task automatic run(virtual pzl_tb_if bus, int carriers);
     string name;
     int seed;
@@ -662,12 +926,40 @@ package pzl_tb_tests_pkg;
         pzl_test_resync t = new(env);
         test = t;
       end
+      "resync_idle": begin
+        pzl_test_resync_idle t = new(env);
+        test = t;
+      end
       "reset_mid": begin
         pzl_test_reset_mid t = new(env);
         test = t;
       end
       "apb_rules": begin
         pzl_test_apb_rules t = new(env);
+        test = t;
+      end
+      "scenario": begin
+        string scenario;
+        if (!$value$plusargs("SCENARIO=%s", scenario)) $fatal(1, "+SCENARIO= missing");
+        begin
+          pzl_test_stream t = new(env, scenario);
+          test = t;
+        end
+      end
+      "mu_change": begin
+        pzl_test_mu_change t = new(env, "timing_mu_mix");
+        test = t;
+      end
+      "carrier_stream": begin
+        pzl_test_carrier t = new(env);
+        test = t;
+      end
+      "carrier_readback": begin
+        pzl_test_carrier_readback t = new(env);
+        test = t;
+      end
+      "carrier_switch": begin
+        pzl_test_carrier_switch t = new(env);
         test = t;
       end
       default: $fatal(1, "unknown test %s", name);

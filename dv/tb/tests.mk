@@ -13,7 +13,8 @@ TB_SOURCES := \
   $(TB_DIR)/pzl_tb_if.sv \
   $(TB_DIR)/pzl_tb_pkg.sv \
   $(TB_DIR)/pzl_tb_tests_pkg.sv \
-  $(TB_DIR)/pzl_tb_top.sv
+  $(TB_DIR)/pzl_tb_top.sv \
+  $(TB_DIR)/pzl_tb_timing_probe.sv
 
 TB_FLAGS := --binary --timing --assert -O3 --x-assign unique --x-initial unique \
   --coverage-user --timescale 1ns/1ps --top-module pzl_tb_top -Irtl/include -Idv/model \
@@ -29,7 +30,7 @@ TB_STIM_N32 := $(patsubst %,$(TB_STIM)/%-n32.bin,$(TB_SCENARIOS))
 
 # tests on both builds; seq_wrap needs 2.2 * 65,536 * N cycles, so it runs at N = 8 only
 TB_TESTS := random_qpsk random_mixed ratio_edges nco_drift all_zero gaps backpressure \
-  isolation commit_disabled disable_reenable pending_write reconfig resync reset_mid \
+  isolation commit_disabled disable_reenable pending_write reconfig resync resync_idle reset_mid \
   rand_init apb_rules
 TB_TESTS_N8_ONLY := seq_wrap
 

@@ -16,6 +16,7 @@ unit-interp-lint:
 	verilator --lint-only -Wall -Wno-UNUSEDPARAM -Irtl/include -GNUM_CARRIERS=32 --top-module pzl_interp $(UNIT_INTERP_RTL)
 
 $(UNIT_INTERP_BUILD)/n%/Vtb_interp: $(UNIT_INTERP_SRC) rtl/include/pzl_defs.vh rtl/include/pzl_interp_defs.vh
+	@mkdir -p $(UNIT_INTERP_BUILD)/n$*
 	verilator $(UNIT_INTERP_FLAGS) -GNUM_CARRIERS=$* -Mdir $(UNIT_INTERP_BUILD)/n$* -o Vtb_interp $(UNIT_INTERP_SRC)
 
 unit-interp: unit-interp-lint $(UNIT_INTERP_BUILD)/n8/Vtb_interp $(UNIT_INTERP_BUILD)/n32/Vtb_interp
