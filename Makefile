@@ -104,6 +104,7 @@ $(ELAB_TARGETS): elab-%: check-files
 # tests
 -include dv/unit/*/unit.mk
 -include dv/tb/tests.mk
+-include dv/targets/*/targets.mk
 
 # the testbench builds are shared by many tests, so they are built once up front
 ifneq ($(wildcard dv/tb/tests.mk),)

@@ -530,3 +530,142 @@ stimulus so that no carrier sees gaps at the end.
        reserved bits of every writable register, the 24-cycle ``RING``
        stall, coefficient sign extension, ``irq`` against ``IRQ_ENABLE``,
        and a counter clear in each phase of a steady gap increment
+
+Carrier and demapper targets
+----------------------------
+
+The carrier-recovery and demapper targets are measured on the small build
+with a testbench binary of their own (``build/tgt-carrier/tb-n8``) and the
+scenarios in ``dv/targets/carrier/cases``. Every run also goes through the
+scoreboard, so each beat used in a measurement matches the model. The true
+errors come from ``pzl_probe``, which runs the model on the same stream and
+records, for every symbol, the sample and ``mu`` of its on-time interpolant
+and the carrier phase used to derotate it. The probe's beats must equal the
+design's. ``pzl_truth.py`` turns these into a timing error against the
+generator's symbol times (the interpolant of sample ``n`` lies at input
+sample ``n - 22 + mu``) and a phase error against the generator's carrier
+phase, modulo the phase ambiguity of the modulation.
+
+Lock criterion
+~~~~~~~~~~~~~~
+
+A trial is locked at a symbol when ``TLOCK`` and ``CLOCK`` are both set in
+its beat and the rms over the last 64 symbols of the true errors is at most
+0.1 symbol for timing and 10 degrees for phase. The phase bound is well
+inside the 45 degree QPSK half sector and above the jitter of a locked loop
+at 7 dB (about 2 degrees at ``B_L T`` = 0.005), while a random phase gives
+26 degrees rms. The timing bound is a third of the rms of a free-running
+timing error (0.29 symbol). The lock time is the first symbol from which
+the trial stays locked through the end of its 9,000-symbol window, and it
+must be at most 8,000 symbols. A symbol with both lock bits set outside the
+bounds is a false lock and fails the run.
+
+``TLOCK`` cannot rise before ``2^AVG`` symbols, which is 16,384 at the reset
+value, so the lock trials run twice: with the reset ``TLOCK`` and with
+``TLOCK`` = 0x000A2850 (``ON`` 80, ``OFF`` 40, ``AVG`` 10), set for roll-off
+0.35 at 7 dB by the rule of the timing lock detector. Every other register
+keeps its reset value.
+
+Tests and measurements
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Target
+     - Stimulus and checks
+   * - ``tgt-carrier-loss``
+     - 8-PSK at roll-off 0.1 on the reset sets 1 and 5, four carriers each
+       at 12.75 to 14.25 dB, 40,000 to 72,000 symbols. The reference
+       receiver filters the same input samples with the float taps of
+       ``rtl/gen/pzl_coef_gen.py``, interpolates at the exact symbol times
+       and derotates by the true phase. The ambiguity of the design is
+       resolved once per carrier from the known symbols, and the Es/N0 at
+       a symbol error rate of 1e-2 comes from a straight-line fit of
+       ``log10(SER)`` over the four points of each curve. The loss
+       must be at most 0.3 dB. A per-block resolution is printed as well,
+       to show the share of cycle slips
+   * - ``tgt-carrier-lock``
+     - ``lock_qpsk``, QPSK at 7 dB, random timing, ``|dfT|`` up to 1e-2,
+       seeds 1 to 8, 64 trials. 95% must lock within 8,000 symbols, and no
+       symbol may be a false lock
+   * - ``tgt-lock-short``
+     - The same with seed 1 only (8 trials), inside ``make test``
+   * - ``tgt-carrier-onset``
+     - ``onset_qpsk``, noise only for 20,000 symbols, then signal. The lock
+       time counts from the onset
+   * - ``tgt-switch``
+     - Carrier 2 goes from QPSK with mu = 1 to 16-APSK with mu = 0 at
+       10 dB by a marked commit while the others run, on a stream spliced
+       at the same point. Every beat matches the model, the neighbours are
+       bit-identical to a run without the commit, every LLR sign agrees
+       with ``HARD``, and the bit errors of the symbols demapped with the
+       held QPSK scale do not exceed the steady 16-APSK rate by more than
+       three standard deviations
+   * - ``tgt-slip``
+     - 8-PSK at 11 dB with a frequency step of 0.003 to 0.008 cycle per
+       symbol, and on some carriers a phase step, at symbol 5,000. Sequence
+       numbers stay consecutive, ``CLOCK`` drops within 2,000 symbols and
+       returns within 8,000. The rotation before and after is printed
+   * - ``tgt-estimator``
+     - Readback of ``CSTATUS``, ``ESN0``, ``FREQ`` and ``AGC_GAIN`` with the
+       input stopped by a resync, compared with the model in every bit.
+       Before 64 symbols, and on an all-zero carrier, ``ESN0`` must read
+       the held default 2560. A noise-only carrier must read below 128
+       (-3 dB). At the last point, ``ESN0`` must be within 1 dB of the
+       truth, ``FREQ`` within 5e-4 cycle per symbol, and ``CSTATUS`` must
+       show carrier lock without acquisition
+   * - ``tgt-llr``
+     - One carrier per modulation at low and at high Es/N0 and every mu.
+       ``MOD`` is right, unused LLRs and hard bits are zero, every used LLR
+       takes both signs and agrees with ``HARD``, and above 12 dB at most
+       1e-3 of the signs disagree with the transmitted bit. The mean
+       ``|LLR|`` of BPSK and QPSK below saturation must be within 25% of
+       ``8 Es/N0`` and ``4 Es/N0``
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Target
+     - Make target
+     - Result
+   * - 8-PSK loss, 2.2 samples per symbol
+     - ``tgt-carrier-loss``
+     - Missed, 0.71 dB, with cycle slips on two of four carriers. On the
+       two carriers without slips the design has 1.41 and 1.56 times the
+       reference symbol error rate
+   * - 8-PSK loss, 4 samples per symbol
+     - ``tgt-carrier-loss``
+     - Missed, 0.85 dB, with cycle slips on two of four carriers. On the
+       two carriers without slips the design has 1.29 and 1.07 times the
+       reference symbol error rate
+   * - Lock time, reset ``TLOCK``
+     - ``tgt-carrier-lock``
+     - Missed, 0 of 64 trials
+   * - Lock time, ``TLOCK`` 0x000A2850
+     - ``tgt-carrier-lock``
+     - Missed, 26 of 64 trials (40.6%), median 5,201 symbols, 13,395
+       false-lock symbols
+   * - Noise, then signal
+     - ``tgt-carrier-onset``
+     - Missed, 2 of 8 trials
+   * - Modulation switch
+     - ``tgt-switch``
+     - Bit-exact, neighbours identical, no sign flip. The 16-APSK carrier
+       does not reacquire (symbol error rate 0.57)
+   * - Cycle slip
+     - ``tgt-slip``
+     - Not reached, the 8-PSK carriers never lock before the step
+   * - Estimator readback
+     - ``tgt-estimator``
+     - ``ESN0`` within 0.7 dB from 6 to 18 dB and bit-exact. ``FREQ`` and
+       lock fail on QPSK at 6 dB and 8-PSK at 14 dB
+   * - LLRs
+     - ``tgt-llr``
+     - Bit-exact, magnitudes within 1% at low Es/N0. Signs fail on the
+       8-PSK carrier at 16 dB and both 16-APSK carriers, which never lock

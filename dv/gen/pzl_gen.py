@@ -56,6 +56,10 @@ CARRIER_DEFAULTS = {
     "gap_prob": 0.0,
     "ring": 730 / 256,
     "regs": {},
+    "onset": None,
+    "step_time": None,
+    "step_phase": 0.0,
+    "step_dft": 0.0,
 }
 
 
@@ -173,7 +177,13 @@ def carrier_samples(params, num_samples, seed, index):
         signal += weight * symbols[k - first_symbol]
 
     turns = float(params["dft"]) * times + float(params["phase"])
+    if params.get("step_time") is not None:
+        after = np.maximum(times - float(params["step_time"]), 0.0)
+        turns += np.where(times >= float(params["step_time"]),
+                          float(params["step_phase"]) + float(params["step_dft"]) * after, 0.0)
     signal *= np.exp(2j * np.pi * turns) * float(params["rms"])
+    if params.get("onset") is not None:
+        signal[times < float(params["onset"])] = 0.0
 
     if params["esn0_db"] is not None:
         esn0 = 10.0 ** (float(params["esn0_db"]) / 10.0)

@@ -1,0 +1,568 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import math
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import pzl_truth as truth  # noqa: E402
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+REPO = os.path.abspath(os.path.join(HERE, "..", "..", ".."))
+CARRIERS = 8
+
+# lock bounds, on the rms over 64 symbols of the true errors
+LOCK_WINDOW = 64
+TIMING_BOUND = 0.1
+PHASE_BOUND_DEG = 10.0
+LOCK_LIMIT = 8000
+LOCK_HOLD = 1000
+LOCK_FRACTION = 0.95
+
+# tlock for roll-off 0.35 at 7 dB: ON 80, OFF 40, AVG 10
+TLOCK_TRIAL = 0x000A2850
+
+ESN0_TOLERANCE_DB = 1.0
+FREQ_TOLERANCE = 5e-4
+NOISE_ESN0_MAX = 128
+DEFAULT_ESN0 = 2560
+ESTIMATE_SYMBOLS = 64
+
+
+class Runner:
+    def __init__(self, args):
+        self.build = os.path.abspath(args.build)
+        self.tb = os.path.abspath(args.tb)
+        self.probe = os.path.abspath(args.probe)
+        self.stim = os.path.join(self.build, "stim")
+        self.logs = os.path.join(self.build, "logs")
+        os.makedirs(self.stim, exist_ok=True)
+        os.makedirs(self.logs, exist_ok=True)
+        self.failures = []
+
+    def fail(self, message):
+        self.failures.append(message)
+        print("FAIL " + message)
+
+    def generate(self, case, name, seed=None, changes=None):
+        with open(os.path.join(HERE, "cases", case + ".json")) as handle:
+            spec = json.load(handle)
+        spec["name"] = name
+        for key, value in (changes or {}).items():
+            spec.setdefault("carriers", {}).setdefault(key, {}).update(value)
+        for key, value in spec.pop("regs_extra", {}).items():
+            spec.setdefault("regs", {})[key] = value
+        path = os.path.join(self.stim, name + ".case.json")
+        with open(path, "w") as handle:
+            json.dump(spec, handle, indent=1)
+        command = [sys.executable, os.path.join(REPO, "dv", "gen", "pzl_gen.py"), "--case", path,
+                   "--carriers", str(CARRIERS), "--out", os.path.join(self.stim, "%s-n%d" % (name, CARRIERS))]
+        if seed is not None:
+            command += ["--seed", str(seed)]
+        subprocess.run(command, check=True, stdout=subprocess.DEVNULL)
+        return truth.load_sidecar(os.path.join(self.stim, "%s-n%d.json" % (name, CARRIERS)))
+
+    def simulate(self, test, name, extra=()):
+        log = os.path.join(self.logs, name + ".log")
+        beats = os.path.join(self.logs, name + ".beats")
+        command = [self.tb, "+TEST=" + test, "+SEED=1", "+SCENARIO=" + name, "+STIM_DIR=" + self.stim,
+                   "+BEATS_FILE=" + beats, "+MAX_CYCLES=4000000",
+                   "+verilator+coverage+file+" + os.path.join(self.logs, name + ".dat")] + list(extra)
+        with open(log, "w") as handle:
+            status = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode
+        with open(log) as handle:
+            text = handle.read()
+        if status != 0 or "TEST PASSED" not in text:
+            self.fail("%s: testbench run failed, see %s" % (name, log))
+        return text, truth.read_beats(beats) if os.path.exists(beats) else {}
+
+    def run_probe(self, name):
+        base = os.path.join(self.stim, "%s-n%d" % (name, CARRIERS))
+        out = os.path.join(self.logs, name + ".probe")
+        subprocess.run([self.probe, "--carriers", str(CARRIERS), "--regs", base + ".regs", "--stream",
+                        base + ".bin", "--out", out], check=True)
+        return truth.load_probe(out)
+
+    def compare_beats(self, name, probe, beats):
+        """The probe runs the model, so its beats must equal the design's."""
+        for carrier, rows in probe.items():
+            design = [word for _, word in beats.get(carrier, [])]
+            count = min(len(design), len(rows["beat"]))
+            if count < 100:
+                self.fail("%s carrier %d: %d design beats" % (name, carrier, len(design)))
+                continue
+            mismatch = np.nonzero(np.array(design[:count], dtype=np.uint64) != rows["beat"][:count])[0]
+            if mismatch.size:
+                self.fail("%s carrier %d: probe and design differ from symbol %d" % (name, carrier, mismatch[0]))
+
+
+def field(beats, lsb, width):
+    return ((np.asarray(beats, dtype=np.uint64) >> np.uint64(lsb)) & np.uint64((1 << width) - 1)).astype(np.int64)
+
+
+def llr_fields(beats):
+    values = np.stack([field(beats, 6 * b, 6) for b in range(4)], axis=1)
+    return np.where(values >= 32, values - 64, values)
+
+
+def symbols_in_stream(params, samples):
+    """Largest symbol index whose pulse lies inside the stream."""
+    info = params["truth"]
+    last = info["time_of_sample0"] + (samples - 1) * info["symbols_per_sample"]
+    return int(math.floor(last)) - 17
+
+
+def rolling_rms(values, window):
+    squares = np.concatenate([[0.0], np.cumsum(values * values)])
+    out = np.full(values.shape, np.inf)
+    if values.size >= window:
+        out[window - 1:] = np.sqrt((squares[window:] - squares[:-window]) / window)
+    return out
+
+
+def lock_analysis(params, rows, samples, start=0):
+    """Lock time in symbols after symbol start, false lock count, and the error traces."""
+    timing, phase, index = truth.errors(params, rows)
+    last = symbols_in_stream(params, samples)
+    keep = (index <= last)
+    timing, phase, index = timing[keep], phase[keep], index[keep]
+    beats = rows["beat"][keep]
+    locked = (field(beats, 30, 1) & field(beats, 31, 1)).astype(bool)
+    timing_rms = rolling_rms(timing, LOCK_WINDOW)
+    phase_rms = rolling_rms(phase * 360.0, LOCK_WINDOW)
+    inside = (timing_rms <= TIMING_BOUND) & (phase_rms <= PHASE_BOUND_DEG)
+    false_locks = int(np.count_nonzero(locked & ~inside & (np.arange(locked.size) >= LOCK_WINDOW)))
+    first_symbol = int(np.searchsorted(index, start)) if index.size and start else 0
+    end = min(locked.size, first_symbol + LOCK_LIMIT + LOCK_HOLD)
+    lock_time = None
+    if end - first_symbol >= LOCK_LIMIT + LOCK_HOLD:
+        run = locked[first_symbol:end] & inside[first_symbol:end]
+        bad = np.nonzero(~run)[0]
+        candidate = 0 if bad.size == 0 else int(bad[-1]) + 1
+        if candidate <= LOCK_LIMIT:
+            lock_time = candidate
+    return {"lock_time": lock_time, "false_locks": false_locks, "observed": end - first_symbol,
+            "timing": timing, "phase": phase, "index": index, "locked": locked}
+
+
+def lock_trials(runner, case, seeds, tag, regs=None, start=0):
+    results = []
+    for seed in seeds:
+        name = "%s_%s_%d" % (case, tag, seed)
+        changes = {}
+        sidecar = runner.generate(case, name, seed, changes)
+        if regs:
+            # global registers are appended to the scenario register file before the commit
+            path = os.path.join(runner.stim, "%s-n%d.regs" % (name, CARRIERS))
+            with open(path) as handle:
+                lines = handle.read().splitlines()
+            for address, value in regs:
+                lines.insert(len(lines) - 1, "%04x %08x" % (address, value))
+            with open(path, "w") as handle:
+                handle.write("\n".join(lines) + "\n")
+        _, beats = runner.simulate("carrier_stream", name)
+        probe = runner.run_probe(name)
+        runner.compare_beats(name, probe, beats)
+        for carrier in range(CARRIERS):
+            params = sidecar["carriers"][carrier]
+            start_symbol = int(params["onset"]) if params.get("onset") is not None else start
+            result = lock_analysis(params, probe[carrier], sidecar["samples_per_carrier"], start_symbol)
+            result.update({"seed": seed, "carrier": carrier, "dft": params["dft"], "sps": params["sps"]})
+            results.append(result)
+    return results
+
+
+def report_lock(runner, results, label, require):
+    print("%s: %d trials" % (label, len(results)))
+    print("seed carrier     sps      dfT  lock time  false locks")
+    for r in results:
+        print("%4d %7d %7.3f %8.5f %10s %12d" % (r["seed"], r["carrier"], r["sps"], r["dft"],
+                                                 "-" if r["lock_time"] is None else r["lock_time"],
+                                                 r["false_locks"]))
+    locked = [r for r in results if r["lock_time"] is not None]
+    false = sum(r["false_locks"] for r in results)
+    fraction = len(locked) / len(results)
+    times = sorted(r["lock_time"] for r in locked)
+    print("%s: %d of %d locked within %d symbols (%.1f%%), %d symbols with false lock" %
+          (label, len(locked), len(results), LOCK_LIMIT, 100 * fraction, false))
+    if times:
+        print("%s: lock time median %d, 95th percentile of all trials %s" %
+              (label, times[len(times) // 2],
+               times[int(0.95 * len(results)) - 1] if len(times) >= int(0.95 * len(results)) else "above limit"))
+    if false:
+        runner.fail("%s: %d symbols with both lock bits set outside the bounds" % (label, false))
+    if require and fraction < LOCK_FRACTION:
+        runner.fail("%s: %.1f%% of trials locked, target %.0f%%" % (label, 100 * fraction, 100 * LOCK_FRACTION))
+
+
+def command_lock(runner, args):
+    seeds = [int(s) for s in args.seeds.split(",")]
+    reset = lock_trials(runner, "lock_qpsk", seeds, args.tag + "_reset")
+    report_lock(runner, reset, "lock, reset TLOCK", True)
+    trial = lock_trials(runner, "lock_qpsk", seeds, args.tag + "_tlock", regs=[(0x028, TLOCK_TRIAL)])
+    report_lock(runner, trial, "lock, TLOCK 0x%08X" % TLOCK_TRIAL, True)
+
+
+def command_onset(runner, args):
+    results = lock_trials(runner, "onset_qpsk", [11], args.tag,
+                          regs=[(0x028, TLOCK_TRIAL)])
+    report_lock(runner, results, "noise then signal, TLOCK 0x%08X" % TLOCK_TRIAL, True)
+
+
+def resolve(sent, received, modulation, ring):
+    """Rotation of the constellation that best explains the received labels."""
+    best = None
+    for turn, table in enumerate(truth.rotation_tables(modulation, ring)):
+        errors = int(np.count_nonzero(table[sent] != received))
+        if best is None or errors < best[0]:
+            best = (errors, turn, table)
+    return best
+
+
+def labels_for(params, index):
+    info = params["truth"]
+    labels = np.array(info["labels"], dtype=np.int64)
+    return labels[index - info["first_symbol"]]
+
+
+def command_slip(runner, args):
+    name = "slip_8psk"
+    sidecar = runner.generate("slip_8psk", name)
+    _, beats = runner.simulate("carrier_stream", name)
+    probe = runner.run_probe(name)
+    runner.compare_beats(name, probe, beats)
+    print("carrier  step dfT  step phase  drop at  relock at  rotation before/after  SEQ ok")
+    for carrier in range(CARRIERS):
+        params = sidecar["carriers"][carrier]
+        seqs = np.array([s for s, _ in beats.get(carrier, [])])
+        flags = np.array([(w >> 48) & 1 for _, w in beats.get(carrier, [])])
+        seq_ok = seqs.size > 0 and np.all(np.diff(seqs) % 65536 == 1) and not flags.any() and seqs[0] == 0
+        if not seq_ok:
+            runner.fail("slip carrier %d: sequence numbers not consecutive" % carrier)
+        result = lock_analysis(params, probe[carrier], sidecar["samples_per_carrier"])
+        index, locked = result["index"], result["locked"]
+        clock = field(probe[carrier]["beat"][:index.size], 31, 1).astype(bool)
+        step = int(params["step_time"])
+        after = np.nonzero(index >= step)[0]
+        before = np.nonzero((index >= step - 2000) & (index < step))[0]
+        drop = relock = None
+        if after.size:
+            lost = np.nonzero(~clock[after[0]:])[0]
+            if lost.size:
+                drop = int(lost[0])
+                back = np.nonzero(clock[after[0] + drop:])[0]
+                if back.size:
+                    relock = drop + int(back[0])
+        if drop is None or drop > 2000:
+            runner.fail("slip carrier %d: CLOCK did not drop within 2000 symbols of the step" % carrier)
+        if relock is None or relock - drop > LOCK_LIMIT:
+            runner.fail("slip carrier %d: CLOCK did not return within %d symbols" % (carrier, LOCK_LIMIT))
+        received = truth.hard_labels(probe[carrier]["beat"][:index.size], "8psk")
+        rotations = []
+        for window in (before, np.nonzero(index >= index[-1] - 1500)[0]):
+            sent = labels_for(params, index[window])
+            errors, turn, _ = resolve(sent, received[window], "8psk", 0)
+            rotations.append("%d (%.1e)" % (turn, errors / max(1, window.size)))
+        if result["false_locks"]:
+            runner.fail("slip carrier %d: %d symbols locked outside the bounds" % (carrier, result["false_locks"]))
+        print("%7d %9.4f %11.4f %8s %10s %22s %7s" % (carrier, params["step_dft"], params["step_phase"],
+                                                   drop, relock, " / ".join(rotations), seq_ok))
+
+
+def command_switch(runner, args):
+    target = 2
+    plain = runner.generate("switch_apsk", "switch_qpsk")
+    apsk = runner.generate("switch_apsk", "switch_apsk16", changes={str(target): {"modulation": "16apsk"}})
+    samples = plain["samples_per_carrier"]
+    splice = samples // 2
+    base_q = os.path.join(runner.stim, "switch_qpsk-n%d" % CARRIERS)
+    base_a = os.path.join(runner.stim, "switch_apsk16-n%d" % CARRIERS)
+    words_q = np.fromfile(base_q + ".bin", dtype=">u4").reshape(samples, CARRIERS)
+    words_a = np.fromfile(base_a + ".bin", dtype=">u4").reshape(samples, CARRIERS)
+    words = words_q.copy()
+    words[splice:, target] = words_a[splice:, target]
+    name = "switch"
+    base = os.path.join(runner.stim, "%s-n%d" % (name, CARRIERS))
+    words.reshape(-1).astype(">u4").tofile(base + ".bin")
+    with open(base_q + ".regs") as source, open(base + ".regs", "w") as sink:
+        sink.write(source.read())
+    params_a = apsk["carriers"][target]
+    ring = int(round(float(params_a["ring"]) * 256))
+    cfg = 0x01 | (3 << 1) | (1 << 3)
+    switch_at = splice * CARRIERS - 64
+    _, beats = runner.simulate("carrier_switch", name,
+                               ["+SWITCH_CARRIER=%d" % target, "+SWITCH_AT=%d" % switch_at,
+                                "+SWITCH_CFG=%x" % cfg, "+SWITCH_RING=%x" % ring])
+    entries = beats.get(target, [])
+    restart = max([k for k in range(1, len(entries)) if entries[k][0] == 0] + [0])
+    words_target = [w for _, w in entries[restart:]]
+    mods = field(words_target, 28, 2)
+    switched = np.nonzero(mods == 3)[0]
+    if switched.size == 0:
+        runner.fail("switch: no 16-APSK beat after the commit")
+        return
+    first = int(switched[0])
+    if np.any(mods[first:] != 3) or np.any(mods[:first] != 1):
+        runner.fail("switch: MOD is not QPSK before and 16-APSK after symbol %d" % first)
+
+    # symbol times from the model probe, which plays the stream without the commit
+    probe = runner.run_probe(name)
+    rows = probe[target]
+    design = np.array(words_target, dtype=np.uint64)
+    if np.any(design[:first] != rows["beat"][:first]):
+        runner.fail("switch: design beats of carrier %d before the switch differ from the model" % target)
+    _, _, index = truth.errors(params_a, rows)
+    llr = llr_fields(design)
+    hard = field(design, 24, 4)
+    last = symbols_in_stream(params_a, samples)
+
+    # sign of every used llr against the hard decision, positive favours 0
+    for b in range(4):
+        bit = (hard >> b) & 1
+        wrong = np.count_nonzero(((llr[first:, b] > 0) & (bit[first:] == 1)) | ((llr[first:, b] < 0) & (bit[first:] == 0)))
+        if wrong:
+            runner.fail("switch: %d LLR%d signs disagree with HARD" % (wrong, b))
+
+    # bit errors while the held scale is in use, against the steady state
+    received = truth.hard_labels(design, "16apsk")
+    ring_value = float(params_a["ring"])
+    best = None
+    for shift in range(-3, 4):
+        symbol_index = index[first] + np.arange(design.size - first) + shift
+        count = int(np.count_nonzero(symbol_index <= last))
+        steady = np.arange(600, count)
+        sent = labels_for(params_a, symbol_index[steady])
+        errors, turn, table = resolve(sent, received[first + steady], "16apsk", ring_value)
+        if best is None or errors < best[0]:
+            best = (errors, turn, table, symbol_index[:count], steady)
+    errors, turn, table, symbol_index, steady = best
+    held = np.arange(48, ESTIMATE_SYMBOLS)
+    bits_sent = truth.bits_of(table[labels_for(params_a, symbol_index)], 4)
+    bits_seen = truth.bits_of(received[first:first + symbol_index.size], 4)
+    print("switch: first 16-APSK symbol %d, rotation %d, symbol error rate %.2e after 600 symbols" %
+          (first, turn, errors / steady.size))
+    print("bit  held errors/bits  steady errors/bits")
+    for b in range(4):
+        held_errors = int(np.count_nonzero(bits_sent[held, b] != bits_seen[held, b]))
+        steady_errors = int(np.count_nonzero(bits_sent[steady, b] != bits_seen[steady, b]))
+        rate = steady_errors / steady.size
+        limit = held.size * rate + 3 * math.sqrt(held.size * rate) + 1
+        print("b%d %9d/%d %14d/%d" % (b, held_errors, held.size, steady_errors, steady.size))
+        if held_errors > limit:
+            runner.fail("switch: b%d has %d errors in the held-scale symbols, %.1f expected at most" %
+                        (b, held_errors, limit))
+
+
+def parse_readback(text):
+    rows = []
+    for line in text.splitlines():
+        if line.startswith("readback "):
+            rows.append([int(v) for v in line.split()[1:]])
+    return rows
+
+
+def command_estimator(runner, args):
+    name = "est_points"
+    sidecar = runner.generate("est_points", name)
+    points = [600, 40000, 120000]
+    text, _ = runner.simulate("carrier_readback", name, ["+READ_AT=" + ",".join(str(p) for p in points)])
+    rows = parse_readback(text)
+    if len(rows) != len(points) * CARRIERS:
+        runner.fail("estimator: %d readback rows" % len(rows))
+        return
+    print("cycle carrier  Es/N0 dB  ESN0 dB  dfT       FREQ      CSTATUS  symbols")
+    for point, carrier, status, esn0, freq, gain, symbols in rows:
+        params = sidecar["carriers"][carrier]
+        signed = freq - (1 << 32) if freq >= 1 << 31 else freq
+        measured = 10 * math.log10(esn0 / 256.0) if esn0 > 0 else float("-inf")
+        print("%6d %7d %9s %8.2f %9.5f %9.5f %8x %8d" % (point, carrier, params["esn0_db"], measured,
+                                                         params["dft"], signed / 2.0 ** 32, status, symbols))
+        label = "estimator cycle %d carrier %d" % (point, carrier)
+        if not status & 4:
+            runner.fail(label + ": CSTATUS.ENABLED clear")
+        if symbols < ESTIMATE_SYMBOLS or params["zero"]:
+            if esn0 != DEFAULT_ESN0:
+                runner.fail(label + ": ESN0 %d, the held default is %d" % (esn0, DEFAULT_ESN0))
+            continue
+        if params.get("onset") is not None:
+            if esn0 >= NOISE_ESN0_MAX:
+                runner.fail(label + ": ESN0 %d on a noise-only carrier" % esn0)
+            continue
+        if point != points[-1]:
+            continue
+        if abs(measured - float(params["esn0_db"])) > ESN0_TOLERANCE_DB:
+            runner.fail(label + ": ESN0 %.2f dB, truth %.2f dB" % (measured, params["esn0_db"]))
+        if abs(signed / 2.0 ** 32 - float(params["dft"])) > FREQ_TOLERANCE:
+            runner.fail(label + ": FREQ %.5f, truth %.5f" % (signed / 2.0 ** 32, params["dft"]))
+        if (status & 0xB) != 0x2:
+            runner.fail(label + ": CSTATUS %x, carrier lock without acquisition expected" % status)
+
+
+def command_llr(runner, args):
+    name = "llr_all"
+    sidecar = runner.generate("llr_all", name)
+    _, beats = runner.simulate("carrier_stream", name)
+    probe = runner.run_probe(name)
+    runner.compare_beats(name, probe, beats)
+    used = {"bpsk": 1, "qpsk": 2, "8psk": 3, "16apsk": 4}
+    codes = {"bpsk": 0, "qpsk": 1, "8psk": 2, "16apsk": 3}
+    print("carrier modulation Es/N0  bit  errors/bits  median |LLR|  both signs")
+    for carrier in range(CARRIERS):
+        params = sidecar["carriers"][carrier]
+        modulation = params["modulation"]
+        rows = probe[carrier]
+        timing, phase, index = truth.errors(params, rows)
+        keep = np.nonzero((index <= symbols_in_stream(params, sidecar["samples_per_carrier"])) &
+                          (np.arange(index.size) >= 2000))[0]
+        design = rows["beat"][keep]
+        llr = llr_fields(design)
+        hard = field(design, 24, 4)
+        bits = used[modulation]
+        if np.any(field(design, 28, 2) != codes[modulation]):
+            runner.fail("llr carrier %d: MOD field wrong" % carrier)
+        if np.any(llr[:, bits:] != 0) or np.any(hard >> bits):
+            runner.fail("llr carrier %d: unused LLR or HARD bits set" % carrier)
+        received = truth.hard_labels(design, modulation)
+        sent = labels_for(params, index[keep])
+        _, turn, table = resolve(sent, received, modulation, float(params["ring"]))
+        sent_bits = truth.bits_of(table[sent], bits)
+        for b in range(bits):
+            bit = (hard >> b) & 1
+            if np.any((llr[:, b] > 0) & (bit == 1)) or np.any((llr[:, b] < 0) & (bit == 0)):
+                runner.fail("llr carrier %d: LLR%d sign disagrees with HARD" % (carrier, b))
+            # positive favours 0, so the sign is checked against the transmitted bit
+            wrong = int(np.count_nonzero(((llr[:, b] < 0) & (sent_bits[:, b] == 0)) |
+                                         ((llr[:, b] > 0) & (sent_bits[:, b] == 1))))
+            both = bool(np.any(llr[:, b] > 0) and np.any(llr[:, b] < 0))
+            median = float(np.median(np.abs(llr[:, b])))
+            print("%7d %10s %5.1f  b%d %7d/%d %13.1f %11s" % (carrier, modulation, params["esn0_db"], b, wrong,
+                                                              keep.size, median, both))
+            if not both:
+                runner.fail("llr carrier %d: LLR%d never takes both signs" % (carrier, b))
+            if params["esn0_db"] >= 12 and wrong > 1e-3 * keep.size:
+                runner.fail("llr carrier %d: LLR%d sign wrong for %d of %d bits" % (carrier, b, wrong, keep.size))
+        # 2 SCALE (K / 2^14) A z / N is 8 Es/N0 for BPSK and 4 Es/N0 for QPSK at the points
+        expected = (8.0 if modulation == "bpsk" else 4.0) * 10 ** (params["esn0_db"] / 10)
+        if modulation in ("bpsk", "qpsk") and expected < 20:
+            mean = float(np.mean(np.abs(llr[:, :bits])))
+            if not 0.75 * expected <= mean <= 1.25 * expected:
+                runner.fail("llr carrier %d: mean |LLR| %.1f, %.1f expected" % (carrier, mean, expected))
+            print("        mean |LLR| %.1f, expected %.1f" % (mean, expected))
+
+
+def reference_ser(params, words, carrier, skip, last):
+    """Float receiver with the 41 float taps, exact symbol times and the true carrier phase."""
+    sys.path.insert(0, os.path.join(REPO, "rtl", "gen"))
+    import pzl_coef_gen
+    column = words[:, carrier].astype(np.int64)
+    i_part = ((column & 0xFFF) ^ 0x800) - 0x800
+    q_part = (((column >> 12) & 0xFFF) ^ 0x800) - 0x800
+    samples = i_part + 1j * q_part
+    taps = pzl_coef_gen.rrc_taps(float(params["rolloff"]), float(params["sps"]))
+    filtered = np.convolve(samples, taps)[:samples.size]
+    info = params["truth"]
+    symbols = np.arange(skip, last + 1)
+    position = (symbols - info["time_of_sample0"]) / info["symbols_per_sample"] + 20.0
+    base = np.floor(position).astype(np.int64)
+    frac = position - base
+    half = 24
+    window = np.kaiser(2 * half + 2, 9.0)
+    value = np.zeros(symbols.size, dtype=np.complex128)
+    for k in range(-half, half + 2):
+        distance = k - frac
+        weight = np.sinc(distance) * np.interp(distance, np.arange(-half, half + 2) - 0.5, window)
+        value += weight * filtered[np.clip(base + k, 0, filtered.size - 1)]
+    value *= np.exp(-2j * np.pi * truth.carrier_turns(params, symbols.astype(np.float64)))
+    points = truth.constellation("8psk", 0)
+    decided = np.argmin(np.abs(value[:, None] / np.abs(value[:, None]) - points[None, :]), axis=1)
+    sent = np.array(info["labels"])[symbols - info["first_symbol"]]
+    return int(np.count_nonzero(decided != sent)), symbols.size
+
+
+def esn0_at(points, target):
+    esn0 = np.array([p[0] for p in points])
+    ser = np.array([p[1] for p in points])
+    fit = np.polyfit(esn0, np.log10(ser), 1)
+    roots = np.roots(fit - np.array([0, math.log10(target)]))
+    roots = [r.real for r in roots if abs(r.imag) < 1e-9 and esn0.min() - 1 <= r.real <= esn0.max() + 1]
+    return min(roots) if roots else float("nan")
+
+
+def command_loss(runner, args):
+    name = "loss_8psk"
+    sidecar = runner.generate("loss_8psk", name)
+    _, beats = runner.simulate("carrier_stream", name)
+    probe = runner.run_probe(name)
+    runner.compare_beats(name, probe, beats)
+    samples = sidecar["samples_per_carrier"]
+    words = np.fromfile(os.path.join(runner.stim, "%s-n%d.bin" % (name, CARRIERS)), dtype=">u4").reshape(samples, CARRIERS)
+    curves = {}
+    print("carrier  sps  Es/N0  design SER (symbols)  reference SER")
+    for carrier in range(CARRIERS):
+        params = sidecar["carriers"][carrier]
+        rows = probe[carrier]
+        _, _, index = truth.errors(params, rows)
+        last = symbols_in_stream(params, samples)
+        keep = np.nonzero((index <= last) & (np.arange(index.size) >= 2000))[0]
+        received = truth.hard_labels(rows["beat"][keep], "8psk")
+        sent = labels_for(params, index[keep])
+        errors, turn, _ = resolve(sent, received, "8psk", 0)
+        # rotation resolved per block of 256 symbols as well, which hides cycle slips
+        block_errors = 0
+        slips = 0
+        last_turn = turn
+        for start in range(0, keep.size, 256):
+            part = slice(start, start + 256)
+            part_errors, part_turn, _ = resolve(sent[part], received[part], "8psk", 0)
+            block_errors += part_errors
+            slips += part_turn != last_turn
+            last_turn = part_turn
+        ref_errors, ref_count = reference_ser(params, words, carrier, int(index[keep[0]]), int(index[keep[-1]]))
+        key = float(params["sps"])
+        curves.setdefault(key, {"design": [], "reference": []})
+        curves[key]["design"].append((float(params["esn0_db"]), errors / keep.size))
+        curves[key]["reference"].append((float(params["esn0_db"]), ref_errors / ref_count))
+        curves[key]["slips"] = curves[key].get("slips", 0) + slips
+        curves[key].setdefault("blocks", []).append((float(params["esn0_db"]), block_errors / keep.size))
+        print("%7d %4.1f %6.2f %10.2e (%d) %12.2e   per block %.2e, %d rotation changes" %
+              (carrier, key, params["esn0_db"], errors / keep.size, keep.size, ref_errors / ref_count,
+               block_errors / keep.size, slips))
+    for key, curve in sorted(curves.items()):
+        design = esn0_at(curve["design"], 1e-2)
+        reference = esn0_at(curve["reference"], 1e-2)
+        loss = design - reference
+        print("8-PSK %.1f samples per symbol, rotation per block: loss %.2f dB" %
+              (key, esn0_at(curve["blocks"], 1e-2) - reference))
+        print("8-PSK roll-off 0.1, %.1f samples per symbol: SER 1e-2 at %.2f dB, reference %.2f dB, loss %.2f dB" %
+              (key, design, reference, loss))
+        if curve.get("slips"):
+            runner.fail("8-PSK at %.1f samples per symbol: %d rotation changes, the fit includes cycle slips" %
+                        (key, curve["slips"]))
+        if not loss <= 0.3:
+            runner.fail("8-PSK loss %.2f dB at %.1f samples per symbol, target 0.3 dB" % (loss, key))
+
+
+def main():
+    parser = argparse.ArgumentParser(description="carrier-recovery and demapper targets")
+    parser.add_argument("command", choices=["lock", "onset", "slip", "switch", "estimator", "llr", "loss"])
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--tb", required=True)
+    parser.add_argument("--probe", required=True)
+    parser.add_argument("--seeds", default="1")
+    parser.add_argument("--tag", default="run")
+    args = parser.parse_args()
+    runner = Runner(args)
+    globals()["command_" + args.command](runner, args)
+    if runner.failures:
+        print("%s: %d failures" % (args.command, len(runner.failures)))
+        return 1
+    print("%s: passed" % args.command)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
