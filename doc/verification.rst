@@ -669,3 +669,116 @@ Results
      - ``tgt-llr``
      - Bit-exact, magnitudes within 1% at low Es/N0. Signs fail on the
        8-PSK carrier at 16 dB and both 16-APSK carriers, which never lock
+
+Timing targets
+--------------
+
+The timing-recovery targets run on the large build, except the mu tests,
+which run on the small build. Their scenarios are written by
+``dv/targets/timing/timing_targets.py`` into ``build/tgt-timing/cases``, so
+that ``TLOOP`` follows from the gain formula of the detector, and the
+stimulus goes to ``build/tgt-timing/stim``. Every run goes through the
+scoreboard, so every beat of a measurement also matches the model. The
+measurement carriers are QPSK at 4 samples per symbol with roll-off 0.10 on
+coefficient set 1 and a noiseless rms of 512 LSB. ``AGC`` is written as
+0x001702AC, which sets ``FREEZE`` so that the gain stays at exactly 1.0 and
+the on-time amplitude is the computed 7,999 at every Es/N0.
+
+Timing probe
+~~~~~~~~~~~~
+
+``dv/tb/pzl_tb_timing_probe.sv`` is bound to ``pzl_interp`` and reads only
+its documented ports. With ``+TIMING_PROBE=path`` it writes one line per
+first token, per interpolant (``itp_slot``, ``itp_scnt``, ``itp_ontime``)
+and per correction (``ted_corr_slot``, ``ted_corr_value``,
+``ted_corr_target``), in cycle order. The analysis replays the documented
+NCO of every carrier in Q2.30 from ``STEP`` and the probed corrections,
+each applied at its target sample, and the replayed strobes must equal the
+probed interpolants exactly. The replay yields the sample ``n`` and the
+interval ``mu`` of every on-time interpolant. Its position is input sample
+``n - 22 + mu`` (matched filter centre 20, Farrow offset 2), which the
+sidecar of the generator turns into symbol time. The timing error is that
+time minus the nearest integer.
+
+S-curve
+~~~~~~~
+
+``make tgt-timing-scurve`` runs ``timing_scurve``. Carriers 0 to 29 hold
+mu = 1, 0 and -1 at epsilon -0.4 to 0.5 in steps of 0.1 symbol, and
+carriers 30 and 31 hold mu = 0 at -0.05 and 0.05. Es/N0 is 7 dB and each
+carrier has 4,170 symbols. ``TLOOP`` is 0x00000901 (``KP_MANT`` 1,
+``KP_SHIFT`` 9, ``KI_MANT`` 0), so every correction equals the detector
+output ``u`` and the loop gain is small enough to move the timing by less
+than 0.001 symbol over a run. The epsilon of each point is the circular
+mean of the measured timing error.
+
+The reference is the same detector in floating point (matched filter with
+the set 1 taps, exact normalizers, the same ``RHO_MIN`` and detector shift)
+on 100,000 independent symbols at the measured epsilon of each point. A
+point passes when the mean ``u`` is within four standard errors (batch
+means of 50 symbols, combined with the reference error) plus 2% of the
+largest reference value of its mu. The zero crossing for mu = 0 comes from
+a straight-line fit over the points within 0.1 symbol of zero and must be
+within 0.01 symbol of zero. The crossings of the other modes are printed.
+
+Timing jitter
+~~~~~~~~~~~~~
+
+The floating-point model in ``dv/targets/timing/timing_model.py`` runs the
+same loop on the same input samples: matched filter, cubic Lagrange
+interpolation at the NCO interval, normalizer, detector shift, PI filter
+with the gains decoded from ``TLOOP`` and the corrections applied ``L_T``
+samples after their on-time sample. It has no pull-range limit. Each
+operating point runs 32 carriers with the timing phase uniform in -0.1 to
+0.1 symbol and a drift of 10 to 60 ppm of random sign. The first 3,000
+symbols are left out. The normalized jitter variance of a carrier is the
+variance of its timing error over the window, and the design must be within
+1 dB of the model.
+
+The design and the model follow the same trajectory for thousands of
+symbols, but once a rounding difference moves a strobe they separate and
+the two variances become partly independent estimates. At ``BLT`` = 1e-3
+the error wanders with a correlation time of several hundred symbols, so a
+single carrier needs about 40,000 symbols for a 1 dB check. Two lengths
+are therefore run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Target
+     - Window
+     - Check
+   * - ``tgt-timing-jitter-<point>``
+     - 6,000 symbols
+     - Variance pooled over the 32 carriers within 1 dB of the model.
+       Inside ``make test``
+   * - ``tgt-timing-jitter-long-<point>``, ``tgt-timing-jitter-full``
+     - 40,000 symbols
+     - Every carrier and the pooled variance within 1 dB. Outside
+       ``make test``
+
+``<point>`` is ``p1``, ``0`` or ``m1`` for mu = 1, 0 and -1, followed by
+``_5db`` or ``_10db``.
+
+Detector modes
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Target
+     - Stimulus and checks
+   * - ``tgt-timing-mu-mix``
+     - ``timing_mu_mix`` on the small build at exactly 2.2 samples per
+       symbol, so that the 20-stage normalizer holds more than one token of
+       a carrier. Mu = 0, -1 and 1 are interleaved over the slots with
+       every modulation, ``RHO_MIN`` 0x280, drift and noise. Every beat
+       matches the model
+   * - ``tgt-timing-mu-change``
+     - The same stream twice. In the first run carrier 2 changes from mu =
+       0 to mu = -1 by a marked commit while the others run, and the second
+       run waits the same number of cycles without the change. Every beat
+       matches the model in both runs, the beats of every other carrier are
+       identical between the runs, and carrier 2 must differ
