@@ -231,7 +231,8 @@ module pzl_cpr #(
   wire [   PZL_CPR_ERR_W-1:0] prev_i_s1;
   wire [   PZL_CPR_ERR_W-1:0] prev_q_s1;
   wire [   PZL_CPR_ERR_W-1:0] error_s11;
-  wire                        lock_s12;
+  wire                        lock_s11;
+  wire                        clock_s12;
   wire                        lock_s14;
   wire [PZL_CPR_METRIC_W-1:0] metric_s14;
   wire [   PZL_CPR_ERR_W-1:0] y_i_s14;
@@ -251,7 +252,7 @@ module pzl_cpr #(
       .gain_s1   (gain_s1),
       .cacq_s1   (cacq_s1),
       .error_s11 (error_s11),
-      .lock_s12  (lock_s12),
+      .lock_s11  (lock_s11),
       .write_s14 (write_s14),
       .slot_s14  (slot_s14),
       .lock_s14  (lock_s14),
@@ -264,6 +265,7 @@ module pzl_cpr #(
       .lock_s1   (lock_s1),
       .prev_i_s1 (prev_i_s1),
       .prev_q_s1 (prev_q_s1),
+      .clock_s12 (clock_s12),
       .freq_state(cpr_freq),
       .lock_state(cpr_lock),
       .acq_state (cpr_acquiring)
@@ -376,7 +378,7 @@ module pzl_cpr #(
       .z_i_s6      (z_i_s6),
       .z_q_s6      (z_q_s6),
       .error_s11   (error_s11),
-      .lock_s12    (lock_s12),
+      .lock_s11    (lock_s11),
       .lock_s14    (lock_s14),
       .metric_s14  (metric_s14),
       .y_i_s14     (y_i_s14),
@@ -392,7 +394,7 @@ module pzl_cpr #(
   assign cpr_first = token_s12[2];
   assign cpr_apply = token_s12[1];
   assign cpr_tlock = token_s12[0];
-  assign cpr_clock = lock_s12;
+  assign cpr_clock = clock_s12;
   assign cpr_i     = z_i_pipe[PZL_CPR_OUT_STAGE];
   assign cpr_q     = z_q_pipe[PZL_CPR_OUT_STAGE];
 

@@ -9,7 +9,7 @@ module pzl_cpr_detect (
     z_i_s6,
     z_q_s6,
     error_s11,
-    lock_s12,
+    lock_s11,
     lock_s14,
     metric_s14,
     y_i_s14,
@@ -49,7 +49,7 @@ module pzl_cpr_detect (
   input wire signed [PZL_DATA_W-1:0] z_q_s6;
 
   output wire signed [PZL_CPR_ERR_W-1:0] error_s11;
-  output wire lock_s12;
+  output wire lock_s11;
   output wire lock_s14;
   output wire signed [PZL_CPR_METRIC_W-1:0] metric_s14;
   output wire [PZL_CPR_ERR_W-1:0] y_i_s14;
@@ -194,6 +194,7 @@ module pzl_cpr_detect (
   reg [PZL_CPR_SECTOR_W-1:0] sector_196_s9;
   reg i_dominant_s9;
   reg outer_s9;
+  reg weak_s9;
 
   always @(posedge clk) begin
     low_scaled_s9 <= {low_s8, {PZL_CPR_SECTOR_SHIFT{1'b0}}};
@@ -205,6 +206,7 @@ module pzl_cpr_detect (
     sector_196_s9 <= high_s8 * PZL_CPR_SECTOR_196;
     i_dominant_s9 <= i_dominant_s8;
     outer_s9      <= power_s8 >= PZL_CPR_RING_THRESHOLD;
+    weak_s9       <= power_s8 < PZL_CPR_WEAK_THRESHOLD;
   end
 
   // s9: sector tests and decision
@@ -263,18 +265,23 @@ module pzl_cpr_detect (
       default: begin
       end
     endcase
+    if (weak_s9) begin
+      vote_s9 = 1'b0;
+    end
   end
 
   reg [POINT_SEL_W-1:0] point_c_s10;
   reg [POINT_SEL_W-1:0] point_s_s10;
   reg vote_s10;
   reg detect_s10;
+  reg weak_s10;
 
   always @(posedge clk) begin
     point_c_s10 <= point_c_s9;
     point_s_s10 <= point_s_s9;
     vote_s10    <= vote_s9;
     detect_s10  <= detect_s9;
+    weak_s10    <= weak_s9;
   end
 
   // s10: stripped symbol sums, metric
@@ -320,12 +327,14 @@ module pzl_cpr_detect (
   reg signed [PZL_CPR_STRIP_W-1:0] strip_q_s11;
   /* verilator lint_on UNUSEDSIGNAL */
   reg detect_s11;
+  reg weak_s11;
   reg signed [PZL_CPR_METRIC_W-1:0] metric_next_s11;
 
   always @(posedge clk) begin
     strip_i_s11     <= i_by_c_s10 + q_by_s_s10;
     strip_q_s11     <= minuend_s10 - subtrahend_s10;
     detect_s11      <= detect_s10;
+    weak_s11        <= weak_s10;
     metric_next_s11 <= metric_kept_pipe[STAGE_10] + (vote_s10 ? vote_plus_pipe[STAGE_10] : vote_minus_pipe[STAGE_10]);
   end
 
@@ -344,7 +353,12 @@ module pzl_cpr_detect (
   wire lock_next_s11 = lock_pipe[PZL_CPR_LOCK_STAGE] ? (metric_next_s11 >= lock_off_level_s11)
                                                      : (metric_next_s11 >= lock_on_level_s11);
 
-  assign error_s11 = detect_s11 ? y_q_s11 : {PZL_CPR_ERR_W{1'b0}};
+  // phase error, inner ring weighted up so that the outer ring alone cannot hold a 30 degree lock
+  wire signed [PZL_CPR_ERR_W-1:0] inner_error_s11 = y_q_s11 <<< PZL_CPR_INNER_SHIFT;
+  wire frequency_use_s11 = detect_s11 && !weak_s11;
+
+  assign error_s11 = weak_s11 ? {PZL_CPR_ERR_W{1'b0}} : (detect_s11 ? y_q_s11 : inner_error_s11);
+  assign lock_s11  = lock_next_s11;
 
   // the detector terms are floored, so their low bits have no reader
   /* verilator lint_off UNUSEDSIGNAL */
@@ -355,6 +369,8 @@ module pzl_cpr_detect (
   reg signed [PZL_CPR_METRIC_W-1:0] metric_pipe_out[PZL_CPR_OUT_STAGE:PZL_CPR_WRITE_STAGE];
   reg [PZL_CPR_ERR_W-1:0] y_i_pipe[PZL_CPR_OUT_STAGE:PZL_CPR_WRITE_STAGE];
   reg [PZL_CPR_ERR_W-1:0] y_q_pipe[PZL_CPR_OUT_STAGE:PZL_CPR_WRITE_STAGE];
+  reg frequency_use_s12;
+  reg frequency_use_s13;
 
   always @(posedge clk) begin : detector_products
     integer stage;
@@ -362,8 +378,9 @@ module pzl_cpr_detect (
     fd_backward_s12                    <= y_i_s11 * prev_q_s11;
     lock_pipe_out[PZL_CPR_OUT_STAGE]   <= lock_next_s11;
     metric_pipe_out[PZL_CPR_OUT_STAGE] <= metric_next_s11;
-    y_i_pipe[PZL_CPR_OUT_STAGE]        <= y_i_s11;
-    y_q_pipe[PZL_CPR_OUT_STAGE]        <= y_q_s11;
+    y_i_pipe[PZL_CPR_OUT_STAGE]        <= frequency_use_s11 ? y_i_s11 : {PZL_CPR_ERR_W{1'b0}};
+    y_q_pipe[PZL_CPR_OUT_STAGE]        <= frequency_use_s11 ? y_q_s11 : {PZL_CPR_ERR_W{1'b0}};
+    frequency_use_s12                  <= frequency_use_s11;
     for (stage = PZL_CPR_OUT_STAGE + 1; stage <= PZL_CPR_WRITE_STAGE; stage = stage + 1) begin
       lock_pipe_out[stage]   <= lock_pipe_out[stage-1];
       metric_pipe_out[stage] <= metric_pipe_out[stage-1];
@@ -382,12 +399,15 @@ module pzl_cpr_detect (
   reg signed [PZL_CPR_FD_DIFF_W-1:0] fd_diff_s13;
 
   always @(posedge clk) begin
-    fd_diff_s13 <= fd_forward_floor_s12 - fd_backward_floor_s12;
+    fd_diff_s13       <= fd_forward_floor_s12 - fd_backward_floor_s12;
+    frequency_use_s13 <= frequency_use_s12;
   end
 
   // s13: detector saturation
   always @(posedge clk) begin
-    if (fd_diff_s13 > FD_MAX) begin
+    if (!frequency_use_s13) begin
+      fd_s14 <= {PZL_CPR_FD_W{1'b0}};
+    end else if (fd_diff_s13 > FD_MAX) begin
       fd_s14 <= FD_MAX[PZL_CPR_FD_W-1:0];
     end else if (fd_diff_s13 < FD_MIN) begin
       fd_s14 <= FD_MIN[PZL_CPR_FD_W-1:0];
@@ -396,7 +416,6 @@ module pzl_cpr_detect (
     end
   end
 
-  assign lock_s12   = lock_pipe_out[PZL_CPR_OUT_STAGE];
   assign lock_s14   = lock_pipe_out[PZL_CPR_WRITE_STAGE];
   assign metric_s14 = metric_pipe_out[PZL_CPR_WRITE_STAGE];
   assign y_i_s14    = y_i_pipe[PZL_CPR_WRITE_STAGE];

@@ -7,7 +7,7 @@ module pzl_cpr_loop (
     gain_s1,
     cacq_s1,
     error_s11,
-    lock_s12,
+    lock_s11,
     write_s14,
     slot_s14,
     lock_s14,
@@ -20,6 +20,7 @@ module pzl_cpr_loop (
     lock_s1,
     prev_i_s1,
     prev_q_s1,
+    clock_s12,
     freq_state,
     lock_state,
     acq_state
@@ -46,7 +47,7 @@ module pzl_cpr_loop (
   input wire [PZL_CPR_GAIN_W-1:0] gain_s1;
   input wire [PZL_CPR_CACQ_W-1:0] cacq_s1;
   input wire signed [PZL_CPR_ERR_W-1:0] error_s11;
-  input wire lock_s12;
+  input wire lock_s11;
   input wire write_s14;
   input wire [SLOT_W-1:0] slot_s14;
   input wire lock_s14;
@@ -60,11 +61,13 @@ module pzl_cpr_loop (
   output reg lock_s1;
   output reg [PZL_CPR_ERR_W-1:0] prev_i_s1;
   output reg [PZL_CPR_ERR_W-1:0] prev_q_s1;
+  output reg clock_s12;
   output reg [PZL_CPR_FREQ_W*NUM_CARRIERS-1:0] freq_state;
-  output reg [NUM_CARRIERS-1:0] lock_state;
+  output wire [NUM_CARRIERS-1:0] lock_state;
   output reg [NUM_CARRIERS-1:0] acq_state;
 
   // per-carrier state
+  reg [NUM_CARRIERS-1:0] metric_lock_state;
   reg [ PZL_CPR_PHASE_W*NUM_CARRIERS-1:0] phase_state;
   reg [PZL_CPR_METRIC_W*NUM_CARRIERS-1:0] metric_state;
   reg [ PZL_CPR_COUNT_W*NUM_CARRIERS-1:0] count_state;
@@ -83,7 +86,7 @@ module pzl_cpr_loop (
       phase_s1  <= first_s0 ? {PZL_CPR_PHASE_W{1'b0}} : phase_state[slot_s0*PZL_CPR_PHASE_W+:PZL_CPR_PHASE_W];
       freq_s1   <= first_s0 ? {PZL_CPR_FREQ_W{1'b0}} : freq_state[slot_s0*PZL_CPR_FREQ_W+:PZL_CPR_FREQ_W];
       metric_s1 <= first_s0 ? {PZL_CPR_METRIC_W{1'b0}} : metric_state[slot_s0*PZL_CPR_METRIC_W+:PZL_CPR_METRIC_W];
-      lock_s1   <= first_s0 ? 1'b0 : lock_state[slot_s0];
+      lock_s1   <= first_s0 ? 1'b0 : metric_lock_state[slot_s0];
       acq_s1    <= first_s0 ? 1'b1 : acq_state[slot_s0];
       count_s1  <= first_s0 ? {PZL_CPR_COUNT_W{1'b0}} : count_state[slot_s0*PZL_CPR_COUNT_W+:PZL_CPR_COUNT_W];
       prev_i_s1 <= first_s0 ? {PZL_CPR_ERR_W{1'b0}} : prev_i_state[slot_s0*PZL_CPR_ERR_W+:PZL_CPR_ERR_W];
@@ -95,33 +98,68 @@ module pzl_cpr_loop (
   // carried fields
   reg [PZL_CPR_PHASE_W-1:0] phase_pipe[2:PZL_CPR_WRITE_STAGE-1];
   reg [PZL_CPR_FREQ_W-1:0] freq_pipe[2:3];
-  reg acq_pipe[2:PZL_CPR_WRITE_STAGE-1];
-  reg [PZL_CPR_COUNT_W-1:0] count_pipe[2:PZL_CPR_OUT_STAGE];
+  reg acq_pipe[2:PZL_CPR_ACQ_STAGE];
+  reg fll_on_pipe[2:PZL_CPR_ACQ_STAGE];
+  reg [PZL_CPR_COUNT_W-1:0] count_plus_pipe[2:PZL_CPR_ACQ_STAGE];
+  reg reached_pipe[3:PZL_CPR_ACQ_STAGE];
+  reg [PZL_CPR_COUNT_W-1:0] count_limit_s2;
   reg [PZL_CPR_GAIN_W-1:0] gain_pipe[2:PZL_CPR_OUT_STAGE];
-  reg [PZL_CPR_CACQ_W-1:0] cacq_pipe[2:PZL_CPR_WRITE_STAGE-1];
+  reg [PZL_GAIN_SHIFT_W-1:0] fll_shift_s2;
+
+  // s1: acquisition gain boost, counter step and limit
+  localparam KP_SHIFT_LSB = PZL_GAIN_MANT_W;
+  localparam KI_SHIFT_LSB = 2 * PZL_GAIN_MANT_W + PZL_GAIN_SHIFT_W;
+  localparam [PZL_GAIN_SHIFT_W-1:0] KP_BOOST = PZL_CPR_ACQ_KP_BOOST;
+  localparam [PZL_GAIN_SHIFT_W-1:0] KI_BOOST = PZL_CPR_ACQ_KI_BOOST;
+
+  wire [PZL_GAIN_SHIFT_W-1:0] kp_boost_s1 = acq_s1 ? (KP_BOOST >> lock_s1) : {PZL_GAIN_SHIFT_W{1'b0}};
+  wire [PZL_GAIN_SHIFT_W-1:0] ki_boost_s1 = acq_s1 ? (KI_BOOST >> lock_s1) : {PZL_GAIN_SHIFT_W{1'b0}};
+  wire [PZL_GAIN_SHIFT_W-1:0] kp_shift_s1 = gain_s1[KP_SHIFT_LSB+:PZL_GAIN_SHIFT_W];
+  wire [PZL_GAIN_SHIFT_W-1:0] ki_shift_s1 = gain_s1[KI_SHIFT_LSB+:PZL_GAIN_SHIFT_W];
+  wire [PZL_GAIN_SHIFT_W-1:0] kp_boosted_s1 = (kp_shift_s1 > kp_boost_s1) ? kp_shift_s1 - kp_boost_s1
+                                                                         : {PZL_GAIN_SHIFT_W{1'b0}};
+  wire [PZL_GAIN_SHIFT_W-1:0] ki_boosted_s1 = (ki_shift_s1 > ki_boost_s1) ? ki_shift_s1 - ki_boost_s1
+                                                                         : {PZL_GAIN_SHIFT_W{1'b0}};
+  wire [PZL_CPR_GAIN_W-1:0] gain_boosted_s1 = {
+    ki_boosted_s1,
+    gain_s1[PZL_GAIN_MANT_W+PZL_GAIN_SHIFT_W+:PZL_GAIN_MANT_W],
+    kp_boosted_s1,
+    gain_s1[0+:PZL_GAIN_MANT_W]
+  };
+  wire [PZL_CPR_INTERVAL_W-1:0] interval_s1 = acq_s1 ? cacq_s1[CACQ_DWELL_LSB+:PZL_CPR_INTERVAL_W]
+                                                     : cacq_s1[CACQ_LOSS_LSB+:PZL_CPR_INTERVAL_W];
 
   always @(posedge clk) begin : carried_fields
     integer stage;
-    phase_pipe[2] <= phase_s1;
-    freq_pipe[2]  <= freq_s1;
-    acq_pipe[2]   <= acq_s1;
-    count_pipe[2] <= count_s1;
-    gain_pipe[2]  <= gain_s1;
-    cacq_pipe[2]  <= cacq_s1;
-    freq_pipe[3]  <= freq_pipe[2];
+    phase_pipe[2]      <= phase_s1;
+    freq_pipe[2]       <= freq_s1;
+    acq_pipe[2]        <= acq_s1;
+    fll_on_pipe[2]     <= cacq_s1[0+:PZL_GAIN_MANT_W] != {PZL_GAIN_MANT_W{1'b0}};
+    count_plus_pipe[2] <= count_s1 + 1'b1;
+    count_limit_s2     <= {{(PZL_CPR_COUNT_W - 1) {1'b0}}, 1'b1} << interval_s1;
+    gain_pipe[2]       <= gain_boosted_s1;
+    fll_shift_s2       <= cacq_s1[CACQ_SHIFT_LSB+:PZL_GAIN_SHIFT_W];
+    freq_pipe[3]       <= freq_pipe[2];
+    reached_pipe[3]    <= count_plus_pipe[2] == count_limit_s2;
     for (stage = 3; stage <= PZL_CPR_WRITE_STAGE - 1; stage = stage + 1) begin
       phase_pipe[stage] <= phase_pipe[stage-1];
-      acq_pipe[stage]   <= acq_pipe[stage-1];
-      cacq_pipe[stage]  <= cacq_pipe[stage-1];
+    end
+    for (stage = 3; stage <= PZL_CPR_ACQ_STAGE; stage = stage + 1) begin
+      acq_pipe[stage]        <= acq_pipe[stage-1];
+      fll_on_pipe[stage]     <= fll_on_pipe[stage-1];
+      count_plus_pipe[stage] <= count_plus_pipe[stage-1];
+    end
+    for (stage = 4; stage <= PZL_CPR_ACQ_STAGE; stage = stage + 1) begin
+      reached_pipe[stage] <= reached_pipe[stage-1];
     end
     for (stage = 3; stage <= PZL_CPR_OUT_STAGE; stage = stage + 1) begin
-      count_pipe[stage] <= count_pipe[stage-1];
-      gain_pipe[stage]  <= gain_pipe[stage-1];
+      gain_pipe[stage] <= gain_pipe[stage-1];
     end
   end
 
-  // s1: frequency detector gain
-  wire [PZL_GAIN_MANT_W-1:0] fll_mant_s1 = acq_s1 ? cacq_s1[0+:PZL_GAIN_MANT_W] : {PZL_GAIN_MANT_W{1'b0}};
+  // s1: frequency detector gain, only while acquiring without lock
+  wire fll_active_s1 = acq_s1 && !lock_s1;
+  wire [PZL_GAIN_MANT_W-1:0] fll_mant_s1 = fll_active_s1 ? cacq_s1[0+:PZL_GAIN_MANT_W] : {PZL_GAIN_MANT_W{1'b0}};
   reg signed [PZL_CPR_FLL_TERM_W-1:0] fll_product_s2;
 
   always @(posedge clk) begin
@@ -129,7 +167,6 @@ module pzl_cpr_loop (
   end
 
   // s2: frequency term shift
-  wire [PZL_GAIN_SHIFT_W-1:0] fll_shift_s2 = cacq_pipe[2][CACQ_SHIFT_LSB+:PZL_GAIN_SHIFT_W];
   wire signed [PZL_CPR_FLL_WIDE_W-1:0] fll_wide_s2 = {fll_product_s2, {PZL_CPR_FLL_OFFSET{1'b0}}};
   // the term wraps modulo 2^32 like the frequency
   /* verilator lint_off UNUSEDSIGNAL */
@@ -149,6 +186,28 @@ module pzl_cpr_loop (
     freq_early_pipe[4] <= freq_pipe[3] + fll_term_s3;
     for (stage = 5; stage <= PZL_CPR_WRITE_STAGE - 1; stage = stage + 1) begin
       freq_early_pipe[stage] <= freq_early_pipe[stage-1];
+    end
+  end
+
+  // s11: acquisition state, reported lock
+  wire acq_s11 = acq_pipe[PZL_CPR_ACQ_STAGE];
+  wire fll_on_s11 = fll_on_pipe[PZL_CPR_ACQ_STAGE];
+  wire reached_s11 = reached_pipe[PZL_CPR_ACQ_STAGE];
+  wire advance_s11 = acq_s11 ? lock_s11 : !lock_s11;
+  wire acq_next_s11 = fll_on_s11 && (acq_s11 ^ (advance_s11 && reached_s11));
+  wire [PZL_CPR_COUNT_W-1:0] count_next_s11 = (fll_on_s11 && advance_s11 && !reached_s11)
+                                            ? count_plus_pipe[PZL_CPR_ACQ_STAGE] : {PZL_CPR_COUNT_W{1'b0}};
+  reg acq_next_pipe[PZL_CPR_ACQ_STAGE+1:PZL_CPR_WRITE_STAGE];
+  reg [PZL_CPR_COUNT_W-1:0] count_next_pipe[PZL_CPR_ACQ_STAGE+1:PZL_CPR_WRITE_STAGE];
+
+  always @(posedge clk) begin : acquisition_update
+    integer stage;
+    acq_next_pipe[PZL_CPR_ACQ_STAGE+1]   <= acq_next_s11;
+    count_next_pipe[PZL_CPR_ACQ_STAGE+1] <= count_next_s11;
+    clock_s12                            <= lock_s11 && !acq_next_s11;
+    for (stage = PZL_CPR_ACQ_STAGE + 2; stage <= PZL_CPR_WRITE_STAGE; stage = stage + 1) begin
+      acq_next_pipe[stage]   <= acq_next_pipe[stage-1];
+      count_next_pipe[stage] <= count_next_pipe[stage-1];
     end
   end
 
@@ -173,50 +232,37 @@ module pzl_cpr_loop (
   wire signed [PZL_CPR_WIDE_W-1:0] kp_shifted_s12 = kp_wide_s12 >>> kp_shift_s12;
   wire signed [PZL_CPR_WIDE_W-1:0] ki_shifted_s12 = ki_wide_s12 >>> ki_shift_s12;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire acq_s12 = acq_pipe[12];
-  wire [PZL_GAIN_MANT_W-1:0] fll_mant_s12 = cacq_pipe[12][0+:PZL_GAIN_MANT_W];
-  wire [PZL_CPR_INTERVAL_W-1:0] interval_s12 = acq_s12 ? cacq_pipe[12][CACQ_DWELL_LSB+:PZL_CPR_INTERVAL_W]
-                                                       : cacq_pipe[12][CACQ_LOSS_LSB+:PZL_CPR_INTERVAL_W];
   reg [PZL_CPR_PHASE_W-1:0] kp_term_s13;
   reg [PZL_CPR_FREQ_W-1:0] ki_term_s13;
-  reg [PZL_CPR_COUNT_W-1:0] count_plus_s13;
-  reg [PZL_CPR_COUNT_W-1:0] count_limit_s13;
-  reg advance_s13;
-  reg fll_on_s13;
 
   always @(posedge clk) begin
-    kp_term_s13     <= kp_shifted_s12[PZL_CPR_PHASE_W-1:0];
-    ki_term_s13     <= ki_shifted_s12[PZL_CPR_FREQ_W-1:0];
-    count_plus_s13  <= count_pipe[12] + 1'b1;
-    count_limit_s13 <= {{(PZL_CPR_COUNT_W - 1) {1'b0}}, 1'b1} << interval_s12;
-    advance_s13     <= acq_s12 ? lock_s12 : !lock_s12;
-    fll_on_s13      <= fll_mant_s12 != {PZL_GAIN_MANT_W{1'b0}};
+    kp_term_s13 <= kp_shifted_s12[PZL_CPR_PHASE_W-1:0];
+    ki_term_s13 <= ki_shifted_s12[PZL_CPR_FREQ_W-1:0];
   end
 
-  // s13: integrator, proportional path, acquisition state
-  wire reached_s13 = count_plus_s13 == count_limit_s13;
-  wire acq_s13 = acq_pipe[13];
+  // s13: integrator, proportional path
   reg [PZL_CPR_FREQ_W-1:0] freq_next_s14;
   reg [PZL_CPR_PHASE_W-1:0] phase_partial_s14;
-  reg acq_next_s14;
-  reg [PZL_CPR_COUNT_W-1:0] count_next_s14;
 
   always @(posedge clk) begin
     freq_next_s14     <= freq_early_pipe[13] + ki_term_s13;
     phase_partial_s14 <= phase_pipe[13] + kp_term_s13;
-    acq_next_s14      <= fll_on_s13 && (acq_s13 ^ (advance_s13 && reached_s13));
-    count_next_s14    <= (fll_on_s13 && advance_s13 && !reached_s13) ? count_plus_s13 : {PZL_CPR_COUNT_W{1'b0}};
   end
 
   // s14: phase update, write back
   wire [PZL_CPR_PHASE_W-1:0] phase_next_s14 = phase_partial_s14 + freq_next_s14;
+  wire acq_next_s14 = acq_next_pipe[PZL_CPR_WRITE_STAGE];
+  wire [PZL_CPR_COUNT_W-1:0] count_next_s14 = count_next_pipe[PZL_CPR_WRITE_STAGE];
+
+  // carrier lock is reported only in tracking
+  assign lock_state = metric_lock_state & ~acq_state;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_state  <= {(PZL_CPR_PHASE_W * NUM_CARRIERS) {1'b0}};
       freq_state   <= {(PZL_CPR_FREQ_W * NUM_CARRIERS) {1'b0}};
       metric_state <= {(PZL_CPR_METRIC_W * NUM_CARRIERS) {1'b0}};
-      lock_state   <= {NUM_CARRIERS{1'b0}};
+      metric_lock_state <= {NUM_CARRIERS{1'b0}};
       acq_state    <= {NUM_CARRIERS{1'b0}};
       count_state  <= {(PZL_CPR_COUNT_W * NUM_CARRIERS) {1'b0}};
       prev_i_state <= {(PZL_CPR_ERR_W * NUM_CARRIERS) {1'b0}};
@@ -226,7 +272,7 @@ module pzl_cpr_loop (
       phase_state[slot_s14*PZL_CPR_PHASE_W+:PZL_CPR_PHASE_W]    <= phase_next_s14;
       freq_state[slot_s14*PZL_CPR_FREQ_W+:PZL_CPR_FREQ_W]       <= freq_next_s14;
       metric_state[slot_s14*PZL_CPR_METRIC_W+:PZL_CPR_METRIC_W] <= metric_s14;
-      lock_state[slot_s14]                                       <= lock_s14;
+      metric_lock_state[slot_s14]                                <= lock_s14;
       acq_state[slot_s14]                                        <= acq_next_s14;
       count_state[slot_s14*PZL_CPR_COUNT_W+:PZL_CPR_COUNT_W]    <= count_next_s14;
       prev_i_state[slot_s14*PZL_CPR_ERR_W+:PZL_CPR_ERR_W]       <= y_i_s14;

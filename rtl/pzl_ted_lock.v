@@ -263,10 +263,17 @@ module pzl_ted_lock (
 
   wire [PZL_TED_AGE_W-1:0] warm_age_s7 = AGE_ONE << lock_avg_s7;
 
+  // a carrier without signal has SD' = SP' = 0 and would pass the threshold test
+  localparam POWER_FLOOR_SHIFT = 3;
+  localparam [PZL_TED_AVG_W:0] FLOOR_SHIFT = POWER_FLOOR_SHIFT;
+
+  wire [PZL_TED_SP_W-1:0] sp_above_floor_s7 = sp_s7 >> ({1'b0, lock_avg_s7} + FLOOR_SHIFT);
+
   reg [PZL_TED_THR_PROD_W-1:0] on_prod_s8;
   reg [PZL_TED_THR_PROD_W-1:0] off_prod_s8;
   reg signed [PZL_TED_SD_W-1:0] sd_s8;
   reg warm_s8;
+  reg powered_s8;
 
   always @(posedge clk) begin
     if (valid_s7) begin
@@ -274,6 +281,7 @@ module pzl_ted_lock (
       off_prod_s8 <= sp_s7 * lock_off_s7;
       sd_s8       <= sd_s7;
       warm_s8     <= age_s7 >= warm_age_s7;
+      powered_s8  <= sp_above_floor_s7 != {PZL_TED_SP_W{1'b0}};
     end
   end
 
@@ -287,6 +295,7 @@ module pzl_ted_lock (
   reg [PZL_TED_THR_CEIL_W-1:0] off_ceil_s9;
   reg signed [PZL_TED_SD_W-1:0] sd_s9;
   reg warm_s9;
+  reg powered_s9;
 
   always @(posedge clk) begin
     if (token_valid[6]) begin
@@ -294,6 +303,7 @@ module pzl_ted_lock (
       off_ceil_s9 <= off_top_s8 + off_up_s8;
       sd_s9       <= sd_s8;
       warm_s9     <= warm_s8;
+      powered_s9  <= powered_s8;
     end
   end
 
@@ -307,8 +317,8 @@ module pzl_ted_lock (
 
   always @(posedge clk) begin
     if (token_valid[7]) begin
-      rise_s10 <= warm_s9 & (sd_wide_s9 >= on_wide_s9);
-      fall_s10 <= sd_wide_s9 < off_wide_s9;
+      rise_s10 <= warm_s9 & powered_s9 & (sd_wide_s9 >= on_wide_s9);
+      fall_s10 <= !powered_s9 | (sd_wide_s9 < off_wide_s9);
     end
   end
 

@@ -450,11 +450,14 @@ smallest roll-off in use. It uses the interpolants themselves, not
    * - ``AGE'``
      - ``min(AGE + 1, 65535)``
      - 16, unsigned
+   * - ``powered``
+     - ``SP' >= 2^(AVG + 3)``
+     - 1
    * - ``rise``
-     - ``AGE' >= 2^AVG`` and ``1024 SD' >= ON * SP'``
+     - ``AGE' >= 2^AVG``, ``powered`` and ``1024 SD' >= ON * SP'``
      - 1
    * - ``fall``
-     - ``1024 SD' < OFF * SP'``
+     - not ``powered``, or ``1024 SD' < OFF * SP'``
      - 1
    * - ``LOCK'``
      - ``rise`` if ``LOCK`` is 0, else ``not fall``
@@ -462,12 +465,21 @@ smallest roll-off in use. It uses the interpolants themselves, not
 
 The thresholds are in units of ``2^-10`` of the normalized difference, and
 ``ON`` should exceed ``OFF`` for hysteresis. Lock cannot be declared before
-``2^AVG`` symbols have been averaged. The per-symbol standard deviation of
-the normalized difference is about 0.9, and the accumulators average over
-about ``2^(AVG+1)`` symbols. The reset value of ``TLOCK`` is ``0x000E0C18``
-(``ON`` = 24, ``OFF`` = 12, ``AVG`` = 14), which separates lock at Es/N0 = 5
-dB with roll-off 0.10 (mean 0.037) from a drifting timing (mean 0) by more
-than four standard deviations.
+``2^AVG`` symbols have been averaged. ``powered`` asks for a mean ``vp`` of
+about 8 or more (an on-time magnitude of about ``A_NOM / 11``), because a
+carrier without signal has ``SD' = SP' = 0`` and would otherwise pass the
+threshold test. The per-symbol standard deviation of the normalized
+difference is about 0.9, and the accumulators average over about
+``2^(AVG+1)`` symbols.
+
+The reset value of ``TLOCK`` is ``0x000B2040`` (``ON`` = 64, ``OFF`` = 32,
+``AVG`` = 11). It declares lock from 2,048 symbols on, and the standard
+deviation of the average is then about 14 units, so ``ON`` lies 4.4
+standard deviations above a drifting timing (mean 0). At Es/N0 = 7 dB the
+mean is 149 units for roll-off 0.35 and 85 for roll-off 0.20. A smaller
+roll-off or Es/N0 needs a larger ``AVG``, for example ``0x000E0C18``
+(``ON`` = 24, ``OFF`` = 12, ``AVG`` = 14) for roll-off 0.10 at 5 dB
+(mean 38).
 
 Outputs and timing
 ~~~~~~~~~~~~~~~~~~
@@ -524,7 +536,7 @@ Registers
      - ``0x0FC3058F``
      - ``KP_MANT``, ``KP_SHIFT``, ``KI_MANT``, ``KI_SHIFT`` as above
    * - ``TLOCK``
-     - ``0x000E0C18``
+     - ``0x000B2040``
      - ``ON``, ``OFF`` in ``2^-10``, ``AVG`` averaging shift 0 to 15
    * - ``RHO_MIN``
      - ``0x00000400``

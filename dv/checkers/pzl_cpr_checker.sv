@@ -13,8 +13,10 @@ module pzl_cpr_checker #(
     input logic cpr_first,
     input logic cpr_apply,
     input logic cpr_tlock,
+    input logic cpr_clock,
     input logic cpr_applied_valid,
     input logic [$clog2(NUM_CARRIERS)-1:0] cpr_applied_slot,
+    input logic [NUM_CARRIERS-1:0] cpr_lock,
     input logic [NUM_CARRIERS-1:0] cpr_acquiring,
     input logic valid_s0,
     input logic [$clog2(NUM_CARRIERS)-1:0] slot_s0,
@@ -119,6 +121,15 @@ module pzl_cpr_checker #(
     else $error("pzl_cpr: acquisition flag of carrier %0d changed without a write", index);
   end
 
+  // the lock on the token is computed ahead of the state write and must match the readback
+  localparam CLOCK_TO_READBACK = PZL_CPR_WRITE_STAGE - PZL_CPR_OUT_STAGE + 1;
+
+  pzl_cpr_clock_readback :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cycles_since_reset > PZL_CPR_WRITE_STAGE && write_s14)
+    |=> cpr_lock[$past(slot_s14)] == $past(cpr_clock, CLOCK_TO_READBACK))
+  else $error("pzl_cpr: carrier %0d lock readback differs from its token", $past(slot_s14));
+
 endmodule
 
 bind pzl_cpr pzl_cpr_checker #(
@@ -136,8 +147,10 @@ bind pzl_cpr pzl_cpr_checker #(
     .cpr_first        (cpr_first),
     .cpr_apply        (cpr_apply),
     .cpr_tlock        (cpr_tlock),
+    .cpr_clock        (cpr_clock),
     .cpr_applied_valid(cpr_applied_valid),
     .cpr_applied_slot (cpr_applied_slot),
+    .cpr_lock         (cpr_lock),
     .cpr_acquiring    (cpr_acquiring),
     .valid_s0         (valid_s0),
     .slot_s0          (slot_s0),

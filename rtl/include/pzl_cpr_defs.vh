@@ -35,6 +35,7 @@ localparam PZL_CPR_POINT_COS15   = 15826;
 localparam PZL_CPR_POINT_SIN15   = 4240;
 localparam PZL_CPR_POWER_W       = 2 * PZL_DATA_W;
 localparam [PZL_CPR_POWER_W-1:0] PZL_CPR_RING_THRESHOLD = 32'd37748736;
+localparam [PZL_CPR_POWER_W-1:0] PZL_CPR_WEAK_THRESHOLD = 32'd1048576;
 
 // stripped symbol, phase and frequency detectors, loop filter
 localparam PZL_CPR_POINT_PROD_W = PZL_CPR_ABS_W + PZL_CPR_POINT_SHIFT + 1;
@@ -50,6 +51,11 @@ localparam PZL_CPR_FD_W         = 18;
 localparam PZL_CPR_FLL_OFFSET   = 12;
 localparam PZL_CPR_FLL_TERM_W   = PZL_CPR_FD_W + PZL_GAIN_MANT_W;
 localparam PZL_CPR_FLL_WIDE_W   = PZL_CPR_FLL_TERM_W + PZL_CPR_FLL_OFFSET;
+localparam PZL_CPR_INNER_SHIFT  = 3;
+
+// acquisition gain boost, subtracted from the shifts and halved once locked
+localparam PZL_CPR_ACQ_KP_BOOST = 2;
+localparam PZL_CPR_ACQ_KI_BOOST = 4;
 
 // lock detector: metric one is 2^16
 localparam PZL_CPR_METRIC_ONE  = 65536;
@@ -61,6 +67,7 @@ localparam PZL_LOCK_CFG_W      = PZL_LOCK_AVG_LSB + PZL_LOCK_AVG_W;
 // pipeline: state read in s0, written at the end of s14, token out in s12
 localparam PZL_CPR_DECIDE_STAGE = 9;
 localparam PZL_CPR_LOCK_STAGE   = 11;
+localparam PZL_CPR_ACQ_STAGE    = 11;
 localparam PZL_CPR_WRITE_STAGE  = 14;
 localparam PZL_CPR_OUT_STAGE    = 12;
 localparam PZL_CPR_LAT          = PZL_CPR_OUT_STAGE + 1;

@@ -9,6 +9,11 @@
 // carrier loop reference, written from doc/datapath/cpr.rst
 class CprRef {
  public:
+  static constexpr int kKpBoost = 2;
+  static constexpr int kKiBoost = 4;
+  static constexpr int kInnerShift = 3;
+  static constexpr int64_t kWeakPower = 1048576;
+
   struct Output {
     int16_t z_i;
     int16_t z_q;
@@ -119,6 +124,7 @@ class CprRef {
     int64_t s = 0;
     bool vote = false;
     bool detect = true;
+    const bool weak = power < kWeakPower;
     switch (state.mod) {
       case 0:
         c = 16384;
@@ -163,21 +169,32 @@ class CprRef {
         break;
     }
 
+    if (weak) vote = false;
+
     // stripped symbol and phase error
-    const int64_t y_i = floor_shift(abs_i * c + abs_q * s, 14);
-    const int64_t y_q = floor_shift(sign_i * sign_q * (abs_q * c - abs_i * s), 14);
-    const int64_t error = detect ? y_q : 0;
+    const int64_t strip_i = floor_shift(abs_i * c + abs_q * s, 14);
+    const int64_t strip_q = floor_shift(sign_i * sign_q * (abs_q * c - abs_i * s), 14);
+    const int64_t error = weak ? 0 : (detect ? strip_q : strip_q * (int64_t{1} << kInnerShift));
+    const bool fd_use = detect && !weak;
+    const int64_t y_i = fd_use ? strip_i : 0;
+    const int64_t y_q = fd_use ? strip_q : 0;
 
     // frequency detector, used by the next symbol
     const int64_t fd_next =
         sat(floor_shift(y_q * state.prev_i, 16) - floor_shift(y_i * state.prev_q, 16), 18);
-    const uint32_t term_f = state.acq ? loop_term(state.fd, fll_mant, fll_shift, 12) : 0;
+    const uint32_t term_f = (state.acq && !state.lock) ? loop_term(state.fd, fll_mant, fll_shift, 12) : 0;
 
     // loop filter
     int64_t kp_mant = state.cloop & 0xFF;
     int kp_shift = (state.cloop >> 8) & 0x1F;
     int64_t ki_mant = (state.cloop >> 16) & 0xFF;
     int ki_shift = (state.cloop >> 24) & 0x1F;
+    if (state.acq) {
+      // wide while unlocked, half the boost once locked
+      const int halve = state.lock ? 1 : 0;
+      kp_shift = std::max(kp_shift - (kKpBoost >> halve), 0);
+      ki_shift = std::max(ki_shift - (kKiBoost >> halve), 0);
+    }
     uint32_t term_p = loop_term(error, kp_mant, kp_shift, 8);
     uint32_t term_i = loop_term(error, ki_mant, ki_shift, 8);
     state.freq += term_f + term_i;
@@ -212,7 +229,7 @@ class CprRef {
     state.prev_i = y_i;
     state.prev_q = y_q;
     state.fd = fd_next;
-    out.clock = state.lock;
+    out.clock = state.lock && !state.acq;
     return out;
   }
 

@@ -16,8 +16,8 @@ constexpr int kCarriers = 8;
 constexpr int kLatency = 13;
 constexpr int kSpacing = 2 * kCarriers;
 constexpr uint32_t kCloopReset = 0x0DA806C4;
-constexpr uint32_t kCacqReset = 0x00880880;
-constexpr uint32_t kCacqBypass = 0x00880800;
+constexpr uint32_t kCacqReset = 0x00890A80;
+constexpr uint32_t kCacqBypass = 0x00890A00;
 constexpr uint32_t kClockReset = 0x00083050;
 constexpr double kNominal = 8192.0;
 constexpr uint64_t kReadbackDelay = 3;
@@ -197,7 +197,7 @@ class Bench {
       expected.tlock = pending_tlock_;
       expected.out = ref_.process(pending_slot_, pending_i_, pending_q_, pending_first_, pending_clock_);
       expected.freq = ref_.carrier(pending_slot_).freq;
-      expected.lock = ref_.carrier(pending_slot_).lock;
+      expected.lock = ref_.carrier(pending_slot_).lock && !ref_.carrier(pending_slot_).acq;
       expected.acq = ref_.carrier(pending_slot_).acq;
       queue_.push_back(expected);
       if (!top_->cpr_applied_valid != !pending_apply_ || (pending_apply_ && top_->cpr_applied_slot != pending_slot_)) {
@@ -258,6 +258,7 @@ class Bench {
     if (((top_->cpr_lock >> expected.slot) & 1) != expected.lock) fail("lock readback");
     if (((top_->cpr_acquiring >> expected.slot) & 1) != expected.acq) fail("acquiring readback");
     if (expected.acq) ++acquiring_symbols_;
+    if (expected.lock) ++locked_symbols_[expected.slot];
   }
 
   void randomize_shadow(int slot) {
@@ -317,6 +318,7 @@ class Bench {
   uint64_t checked() const { return checked_; }
   uint64_t symbols(int slot) const { return symbols_[slot]; }
   uint64_t acquiring_symbols() const { return acquiring_symbols_; }
+  uint64_t locked_symbols(int slot) const { return locked_symbols_[slot]; }
   bool acquiring_readback(int slot) { return (top_->cpr_acquiring >> slot) & 1; }
   uint64_t cycle() const { return cycle_; }
   Signal& signal(int slot) { return signals_[slot]; }
@@ -339,6 +341,7 @@ class Bench {
   std::deque<Expected> queue_;
   std::deque<Expected> readback_;
   uint64_t acquiring_symbols_ = 0;
+  uint64_t locked_symbols_[kCarriers] = {};
   uint64_t symbols_[kCarriers] = {};
   bool pending_valid_ = false;
   int pending_slot_ = 0;
@@ -473,6 +476,35 @@ int run_loss(uint32_t seed) {
   return failures;
 }
 
+// zero and tiny inputs must never be reported locked, next to carriers that lock
+int run_silent(uint32_t seed) {
+  Bench bench(seed);
+  const double amplitudes[kCarriers] = {0.0, 0.0, 0.0, 0.0, 600.0, 900.0, kNominal, kNominal};
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    Signal signal;
+    signal.mod = slot % 4;
+    signal.amplitude = amplitudes[slot];
+    signal.freq = 1.0e-3;
+    signal.noise = amplitudes[slot] == kNominal ? noise_for(18.0) : 0.0;
+    bench.set_shadow(slot, 0x01u | (static_cast<uint32_t>(signal.mod) << 1), kCloopReset, slot == 3 ? kCacqBypass : kCacqReset);
+    bench.enable(slot, signal);
+  }
+  bench.direct_apply_all();
+  for (int cycle = 0; cycle < 400000; ++cycle) bench.step(false);
+  bench.drain();
+  int failures = 0;
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    bool want = amplitudes[slot] == kNominal;
+    std::printf("silent slot %d mod %d amplitude %6.0f: %llu of %llu symbols reported locked\n", slot, slot % 4,
+                amplitudes[slot], static_cast<unsigned long long>(bench.locked_symbols(slot)),
+                static_cast<unsigned long long>(bench.symbols(slot)));
+    if (want != bench.lock_readback(slot)) ++failures;
+    if (!want && bench.locked_symbols(slot) != 0) ++failures;
+  }
+  std::printf("silent: %llu tokens checked against the reference\n", static_cast<unsigned long long>(bench.checked()));
+  return failures;
+}
+
 // random configuration, applies, direct applies, restarts and raw inputs
 int run_random(uint32_t seed) {
   Bench bench(seed);
@@ -501,6 +533,7 @@ int main(int argc, char** argv) {
   int failures = run_tracking(1);
   failures += run_acquisition(4, acquisition_cycles);
   failures += run_loss(5);
+  failures += run_silent(6);
   failures += run_random(2);
   failures += run_random(3);
   if (failures != 0) {

@@ -252,8 +252,9 @@ class Model {
     c.sp = sp - floor_pow2(sp, avg) + vp;
     c.sd = sd - floor_pow2(sd, avg) + vd;
     c.age = age + 1 > 65535 ? 65535 : age + 1;
-    bool rise = c.age >= (1 << avg) && (wide)1024 * c.sd >= (wide)lock_config.on * c.sp;
-    bool fall = (wide)1024 * c.sd < (wide)lock_config.off * c.sp;
+    bool powered = c.sp >= ((int64_t)1 << (avg + 3));
+    bool rise = c.age >= (1 << avg) && powered && (wide)1024 * c.sd >= (wide)lock_config.on * c.sp;
+    bool fall = !powered || (wide)1024 * c.sd < (wide)lock_config.off * c.sp;
     c.lock = lock ? !fall : rise;
 
     out.first = start;
