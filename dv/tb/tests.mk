@@ -44,6 +44,7 @@ tb-build-n32: build/tb-n32/Vpzl_tb_top $(TB_STIM_N32)
 TB_DUT_DEPS := $(wildcard rtl/*.v rtl/*.f rtl/include/*.vh dv/checkers/*.sv dv/tech/*.v)
 
 build/tb-n%/Vpzl_tb_top: $(TB_SOURCES) $(TB_MODEL_SRC) $(wildcard dv/model/*.h) $(TB_DUT_DEPS) $(TB_DUT_F)
+	@mkdir -p build/tb-n$*
 	$(TB_VERILATOR) $(TB_FLAGS) -GNUM_CARRIERS=$* -Mdir build/tb-n$* -o Vpzl_tb_top \
 	  -f $(TB_DUT_F) $(TB_SOURCES) $(TB_MODEL_SRC)
 

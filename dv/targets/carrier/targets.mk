@@ -12,6 +12,7 @@ CAR_DEPS := $(CAR_TB) $(CAR_PROBE) $(CAR_DIR)/pzl_carrier.py $(CAR_DIR)/pzl_trut
 
 # a private testbench binary, so that long measurements never race a rebuild of build/tb-n8
 $(CAR_TB): $(TB_SOURCES) $(TB_MODEL_SRC) $(wildcard dv/model/*.h) $(TB_DUT_DEPS) $(TB_DUT_F)
+	@mkdir -p $(CAR_BUILD)/tb-n8
 	$(TB_VERILATOR) $(TB_FLAGS) -GNUM_CARRIERS=8 -Mdir $(CAR_BUILD)/tb-n8 -o Vpzl_tb_top \
 	  -f $(TB_DUT_F) $(TB_SOURCES) $(TB_MODEL_SRC)
 
@@ -21,6 +22,9 @@ $(CAR_PROBE): $(CAR_DIR)/pzl_probe.cpp dv/model/pzl_model.cpp dv/model/pzl_model
 	g++ -O2 -std=c++17 -Wall -Idv/model $(filter %.cpp,$^) -o $@
 
 tgt-carrier-build: $(CAR_DEPS)
+
+# built once before the tests run in parallel
+TEST_PREREQS += $(CAR_TB) $(CAR_PROBE)
 
 # checks inside make test, each on one core in well under a minute
 tgt-lock-short: $(CAR_DEPS)
