@@ -28,9 +28,10 @@ case, and says so where that test does not exist yet.
        and travels with it. The previous normalized sample is read and
        written in one stage at the normalizer output, with a spacing
        assertion there.
-     - Top-level 2.2 samples per symbol tests on the small build against the
-       bit-exact model (mu = 1 now, mu = 0 and -1 not built yet).
-       ``pzl_ted_checker`` spacing assertion.
+     - ``tgt-timing-mu-mix`` (small build, 2.2 samples per symbol, every mu
+       interleaved, bit-exact against the model), ``tgt-timing-scurve``
+       (zero crossing for mu = 0), ``unit-ted``, and the spacing assertions
+       in ``pzl_ted_checker``.
    * - DR-2
      - The cubic evaluated at ``n + 0.5`` over samples ``n-3 .. n``
        extrapolates and loses about 3 dB at 0.2 cycles per sample.
@@ -38,15 +39,18 @@ case, and says so where that test does not exist yet.
      - The interpolant is placed at ``(n - 2) + mu`` inside the middle
        interval, with the fixed two-sample delay stated.
      - ``unit-interp`` against an independent cubic Lagrange reference over
-       mu in [0, 1). Jitter and 8-PSK loss targets not built yet.
+       mu in [0, 1), the ``tgt-timing-jitter-*`` tests and the 8-PSK loss
+       measurement ``tgt-carrier-loss``.
    * - DR-3
      - A carrier switched from QPSK, mu = 0 to 16-APSK, mu = 1 with new gains.
        The symbol still inside the detector picks up the new mu and gains.
      - High
      - Each unit reads its fields once at entry and carries them with the
        token.
-     - Reconfiguration of one carrier's step and gains while its neighbours
-       run, on both builds, against the bit-exact model.
+     - ``tb-reconfig`` (step and gains), ``tgt-timing-mu-change`` (mu, with
+       the neighbours compared against a run without the change) and
+       ``tgt-switch`` (QPSK, mu = 0 to 16-APSK, mu = 1), each against the
+       bit-exact model.
    * - DR-4
      - At two slots the read-modify-write windows are 2 and 3 cycles, far
        shorter than the loops, so a two-slot formal build would be a
@@ -54,16 +58,17 @@ case, and says so where that test does not exist yet.
      - Medium
      - Elaboration rejects fewer than 8 slots. Formal runs the 8-slot build
        with two carriers enabled.
-     - ``make lint`` elaboration check of a 4-slot build (must fail). Formal
-       not built yet.
+     - ``make lint`` checks that 4 and 12 slots are rejected by Verilator
+       and slang. Formal is not built yet.
    * - DR-5
      - After enable, M2 and M4 fill from zero with a fixed leak, and the
        radicand is negative for about 1,100 symbols, so every LLR is zero.
      - High
      - Gear-shifted weight ``2^-min(ceil(log2 k), s)`` and a restart at
        enable and at a modulation or ring-ratio change.
-     - Top-level tests from the first symbol after enable against the
-       bit-exact model.
+     - Every top-level test compares from the first symbol after enable
+       against the bit-exact model. ``tgt-estimator`` reads ESN0 before the
+       64th symbol.
    * - DR-6
      - QPSK statistics left in the averages after a switch to 16-APSK give a
        negative noise estimate and flipped LLR signs. All-zero input gives a
@@ -71,51 +76,56 @@ case, and says so where that test does not exist yet.
      - High
      - Radicand clamped at zero, noise floored at ``M2 2^-FLOOR``, previous
        scale held below an M2 floor, restart on a modulation change.
-     - All-zero input test against the model. Modulation switch and
-       noise-only tests not built yet.
+     - ``tb-all_zero``, ``tgt-estimator`` (all-zero and noise-only
+       carriers) and ``tgt-switch`` (switch at 10 dB with LLR sign checks),
+       against the model.
    * - DR-7
      - A commit to a disabled carrier that leaves it disabled has no token to
        apply it, so pending never clears.
      - High
      - Any commit to an idle carrier is a direct apply, two cycles after the
        write. Pending clears within a stated bound, asserted.
-     - Commit to a disabled carrier then enable, disable then re-enable.
-       ``pzl_ctx_checker`` bound assertion.
+     - ``tb-commit_disabled``, ``tb-disable_reenable``, and the pending
+       bound assertions in ``pzl_ctx_checker``.
    * - DR-8
      - A carrier without signal drives the timing integrator to the step
        clamp, 9% off rate, and cannot reacquire.
      - High
      - The integrator saturates at a programmed pull range around the
        nominal step (``TPULL``, 2,000 ppm by default).
-     - ``unit-ted`` integrator saturation. Noise-only then signal lock test
-       not built yet.
+     - ``unit-ted`` integrator saturation and the measurement
+       ``tgt-carrier-onset`` (20,000 noise symbols, then signal).
    * - DR-9
      - A resync delays a carrier's samples by more than ``N`` cycles, so a
        correction written at a fixed cycle lands on the wrong sample.
      - Medium
      - Corrections carry their target sample count and wait for it. The
        estimator scale travels with its symbol.
-     - Slot error and resync in mid-traffic against the model, latency
-       assertion in ``pzl_interp_checker``.
+     - ``tb-resync`` and ``tb-resync_idle`` against the model, ``unit-interp``
+       with long gaps between a carrier's tokens, and the ``L_T`` assertion
+       in ``pzl_interp_checker``.
    * - DR-10
      - fakeregfile tiles draw about 1.3 pJ per clock edge whatever their
        enables, which puts the 4-of-32 power ratio near 84%.
      - High
      - ``pzl_ram_1r1w`` gates each tile's read and write clocks with their
        enables.
-     - ``unit-ram`` covers the gated tiles. Power measurement not built yet.
+     - ``unit-ram`` covers the gated tiles. The power measurement is not
+       built yet.
    * - DR-11
      - Under mu = -1 at 5 dB the float reference moves about 2 dB with the
        magnitude clamp, against a 1 dB tolerance.
      - High
      - ``RHO_MIN`` is a register applied identically in the RTL, the
        bit-exact model and the float model.
-     - Not built yet (mu = -1).
+     - ``unit-cordic`` (clamp against an exact reference), ``unit-ted``, and
+       ``tgt-timing-jitter-m1_5db``, whose floating-point model applies the
+       same clamp.
    * - DR-12
      - The matched filter alone is about 43,000 cells, over the layout limit.
      - Medium
      - Each rail is a ``pzl_mf_rail`` instance and a layout unit.
-     - Not run yet (synthesis).
+     - ``make synth`` reports the cells of ``pzl_mf_rail`` on its own.
    * - R2-1
      - A pull-range limit on the whole loop correction clips the proportional
        path on most symbols at BLT = 1e-3 and 5 dB, so the loop bandwidth no
@@ -123,8 +133,9 @@ case, and says so where that test does not exist yet.
      - High
      - The pull range limits the integrator only. The sum is limited by the
        clamp of the step to [1, 4).
-     - ``unit-ted`` proportional path beyond the pull range. Jitter target
-       not built yet.
+     - ``unit-ted`` compares the correction bit-exactly with a reference
+       whose proportional path is unlimited, and the floating-point jitter
+       model has no pull-range limit (``tgt-timing-jitter-*``).
    * - R2-2
      - A restart of the M2M4 averages after a modulation change yields a
        wrong amplitude and a floored noise for the first symbols, so LLRs
@@ -132,20 +143,22 @@ case, and says so where that test does not exist yet.
      - High
      - The carrier keeps its previous scale, or a default after enable,
        until the new averages cover 64 symbols.
-     - Top-level tests from enable against the model. Modulation switch not
-       built yet.
+     - ``unit-demap`` hold rules, ``tgt-switch`` (no LLR sign flip after the
+       switch) and ``tgt-estimator``.
    * - R2-3
      - In the small build, three corrections are in flight during a resync
        and a single held register keeps only the last one.
      - High
      - Per-carrier queue of four corrections with their target counts.
-     - Resync in mid-traffic at N = 8 against the model, ``unit-interp``
-       with long gaps between a carrier's tokens.
+     - ``tb-resync_idle`` (source idle for 300 cycles after a resync, small
+       build, against the model) and ``unit-interp`` with long gaps.
    * - R2-4
      - After reset the slot counter is unaligned, so a commit issued before
        the source starts never applies and pending never clears.
      - High
      - While the pipeline is empty, every pending commit applies directly,
        and the slot counter does not align during the apply.
-     - Commit and pending poll before any input, commit during a resync with
-       an idle source.
+     - ``tb-commit_disabled`` commits and polls pending before the source
+       starts. ``tb-resync_idle`` commits to a running carrier during a
+       resync with the source idle and requires pending to clear within
+       ``DRAIN`` + 64 cycles.
