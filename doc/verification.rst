@@ -23,7 +23,8 @@ standard library.
    * - ``pzl_model.h``
      - C interface used by the testbench
    * - ``pzl_model_core.h``
-     - Constants, per-carrier state and the ``pzl::Model`` class
+     - Constants, per-carrier state and the ``pzl::Model`` class, with a
+       read-only view of a carrier's state for probes
    * - ``pzl_model.cpp``
      - Register file, APB rules, commit and direct apply, slot counter,
        event scheduling, FIFO write
@@ -169,7 +170,10 @@ The model covers every modulation and every ``CFG.MU`` value: the three
 detector normalizers, the carrier loop with its frequency detector and
 acquisition state machine, and the 8-PSK and 16-APSK metrics of the
 demapper. ``CSTATUS.ACQUIRING`` is the carrier loop's ``acq`` after the
-carrier's last symbol.
+carrier's last symbol. ``CSTATUS.CLOCK`` and ``CLOCK`` in the beat are its
+``lock`` and not ``acq``, and ``IRQ_STATUS.CLOCK_LOSS`` is set when this
+reported lock falls. The internal ``lock`` alone selects the loop gains and
+the frequency term.
 
 The ring-ratio constants are computed with the integer steps of
 :doc:`datapath` when a ``RING`` write completes, and they are stored with
@@ -262,15 +266,28 @@ a rule of :doc:`interface` written out as expected values.
        lines, the stripped symbol equals ``z`` times the conjugate of the
        nearest point found with ``atan2`` within 3 LSB, the lock vote
        matches the half-sector window and the phase error is the quadrature
-       part (0 on the 16-APSK inner ring)
+       part (eight times the quadrature part on the 16-APSK inner ring).
+       Symbols inside radius 1024 vote -1 and give 0
+   * - Weak symbols
+     - For every modulation and every ``z`` with ``|z|^2 < 2^20`` the vote
+       is -1, ``e`` is 0 and the frequency detector does not use the symbol.
+       ``z`` = (1023, 0) is weak and (1024, 0) is not
+   * - Silent carrier
+     - Four carriers, one per modulation, with zero samples for 5,000
+       symbols never show ``TLOCK`` or ``CLOCK`` in a beat or in
+       ``CSTATUS``. This holds with the reset registers, with ``TLOCK`` and
+       ``CLOCK`` at 0 (all thresholds and ``AVG`` zero), and with zero
+       thresholds and ``FLL_MANT`` = 0, where ``CLOCK`` is not masked by
+       acquisition
    * - Frequency detector
      - A QPSK symbol pair at ``A_NOM`` turning by ``f`` gives
        ``2^11 sin(2 pi f)`` within 2 LSB
    * - Acquisition
-     - A QPSK carrier turning by 0.006, -0.012 and 0.02 turn per symbol
-       ends with ``FREQ`` within 1% of the rotation, lock and
-       ``ACQUIRING`` = 0 after at least 256 symbols in acquisition. With
-       ``FLL_MANT`` = 0 ``ACQUIRING`` never reads 1
+     - A noiseless QPSK carrier turning by 0.006, -0.012 and 0.02 turn per
+       symbol with the reset ``CACQ`` ends with ``FREQ`` within 1% of the
+       rotation, ``CLOCK`` = 1 and ``ACQUIRING`` = 0 after at least 256
+       symbols in acquisition. With ``FLL_MANT`` = 0 ``ACQUIRING`` never
+       reads 1
    * - Normalizers
      - CORDIC rails within 1 LSB of ``A_NOM x / |x|`` and reciprocal rails
        within 1 LSB of ``sat_16(A_NOM^2 x / max(|x|^2, R))`` over 300,000
@@ -294,7 +311,9 @@ a rule of :doc:`interface` written out as expected values.
      - A run with a flush every 64 cycles gives the same beats as a run
        without
    * - Registers and input
-     - Reset values, unmapped addresses, strobes, read-only and counter
+     - Reset values (among them ``TLOCK`` 0x000B2040, ``CLOCK``
+       0x00083050, ``CLOOP`` 0x0DA806C4 and ``CACQ`` 0x00890A80), unmapped
+       addresses, strobes, read-only and counter
        writes, masks, direct apply at ``t + 2``, refused shadow and
        coefficient writes, gap and slot-error counting, write-1-to-clear,
        resync stop and realignment
@@ -560,11 +579,13 @@ the trial stays locked through the end of its 9,000-symbol window, and it
 must be at most 8,000 symbols. A symbol with both lock bits set outside the
 bounds is a false lock and fails the run.
 
-``TLOCK`` cannot rise before ``2^AVG`` symbols, which is 16,384 at the reset
-value, so the lock trials run twice: with the reset ``TLOCK`` and with
-``TLOCK`` = 0x000A2850 (``ON`` 80, ``OFF`` 40, ``AVG`` 10), set for roll-off
-0.35 at 7 dB by the rule of the timing lock detector. Every other register
-keeps its reset value.
+The lock scenarios use roll-off 0.35, and every register keeps its reset
+value. The reset ``TLOCK`` (``ON`` 64, ``OFF`` 32, ``AVG`` 11) can declare
+lock from symbol 2,048, and the mean of its normalized difference is 149
+units at 7 dB for this roll-off. A lock scenario at roll-off 0.10 would have
+to program ``TLOCK`` = 0x000E0C18 (``ON`` 24, ``OFF`` 12, ``AVG`` 14), as
+:doc:`datapath` recommends, because the mean there is only about 43 units
+and the reset ``ON`` is never reached.
 
 Tests and measurements
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -627,48 +648,67 @@ Tests and measurements
 Results
 ~~~~~~~
 
+Every run below matched the model in every beat and readback, and the
+probe's beats equalled the design's.
+
 .. list-table::
    :header-rows: 1
-   :widths: 30 20 50
+   :widths: 24 20 56
 
    * - Target
      - Make target
      - Result
    * - 8-PSK loss, 2.2 samples per symbol
      - ``tgt-carrier-loss``
-     - Missed, 0.71 dB, with cycle slips on two of four carriers. On the
-       two carriers without slips the design has 1.41 and 1.56 times the
-       reference symbol error rate
+     - Missed, 0.48 dB, without cycle slips. The design has 1.30 to 1.56
+       times the reference symbol error rate
    * - 8-PSK loss, 4 samples per symbol
      - ``tgt-carrier-loss``
-     - Missed, 0.85 dB, with cycle slips on two of four carriers. On the
-       two carriers without slips the design has 1.29 and 1.07 times the
-       reference symbol error rate
-   * - Lock time, reset ``TLOCK``
+     - Missed. The carrier at 14.25 dB slips 15 times (symbol error rate
+       9.7e-2), which voids the fit. The three carriers without slips have
+       1.07 to 1.18 times the reference symbol error rate
+   * - Lock time
      - ``tgt-carrier-lock``
-     - Missed, 0 of 64 trials
-   * - Lock time, ``TLOCK`` 0x000A2850
-     - ``tgt-carrier-lock``
-     - Missed, 26 of 64 trials (40.6%), median 5,201 symbols, 13,395
-       false-lock symbols
+     - Missed. All 64 trials lock within 8,000 symbols (median 2,047, 95th
+       percentile 3,055, slowest 5,155), but four trials have 149 false-lock
+       symbols in all. In each of them a slow drift of the true timing
+       error lifts its 64-symbol rms just above 0.1 symbol (at most 0.110)
+       for 8 to 58 symbols, while both lock bits stay set and the phase
+       error is below 3 degrees rms. ``TLOCK`` cannot rise before symbol
+       2,047, which sets the median
+   * - Lock time, seed 1
+     - ``tgt-lock-short``
+     - Missed. 8 of 8 trials lock (median 2,047), with 66 false-lock
+       symbols on two carriers, as above
    * - Noise, then signal
      - ``tgt-carrier-onset``
-     - Missed, 2 of 8 trials
+     - Passed. 8 of 8 trials lock after the onset (median 915, slowest
+       4,574), with no false lock
    * - Modulation switch
      - ``tgt-switch``
-     - Bit-exact, neighbours identical, no sign flip. The 16-APSK carrier
-       does not reacquire (symbol error rate 0.57)
+     - Passed. Neighbours are identical and no LLR sign flips. The 16-APSK
+       carrier at 10 dB does not converge (symbol error rate 0.81 after 600
+       symbols)
    * - Cycle slip
      - ``tgt-slip``
-     - Not reached, the 8-PSK carriers never lock before the step
+     - Missed. ``CLOCK`` drops 80 to 238 symbols after the step and the
+       sequence numbers stay consecutive on every carrier, but ``CLOCK``
+       returns within 8,000 symbols on only five of eight carriers (the
+       others after 8,539 and 10,560 symbols, and never). Every carrier has
+       38 to 200 false-lock symbols between the step and the drop of
+       ``CLOCK``
    * - Estimator readback
      - ``tgt-estimator``
-     - ``ESN0`` within 0.7 dB from 6 to 18 dB and bit-exact. ``FREQ`` and
-       lock fail on QPSK at 6 dB and 8-PSK at 14 dB
+     - Passed. At the last point ``ESN0`` is within 0.68 dB from 6 to
+       18 dB, ``FREQ`` within 4e-5 cycle per symbol, and ``CSTATUS`` shows
+       both locks without acquisition. The noise-only carrier reads
+       -10.3 dB and the all-zero carrier the held default
    * - LLRs
      - ``tgt-llr``
-     - Bit-exact, magnitudes within 1% at low Es/N0. Signs fail on the
-       8-PSK carrier at 16 dB and both 16-APSK carriers, which never lock
+     - Missed. The 16-APSK carrier at 18 dB has 6 wrong signs in 3,142 on
+       b0 (1.9e-3, limit 1e-3). Every other carrier and bit is within its
+       limit, and the mean ``|LLR|`` of BPSK and QPSK is within 4% of the
+       expected value
 
 Timing targets
 --------------

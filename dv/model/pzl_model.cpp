@@ -240,8 +240,8 @@ int Model::apb_read(int addr, uint32_t* data) {
       case kCregCacq: *data = state.shadow.cacq; break;
       case kCregRing: *data = state.shadow.ring; break;
       case kCregStatus:
-        *data = (state.ted.lock ? 1u : 0u) | (state.cpr.lock ? 2u : 0u) | (state.ingress_active.enable() ? 4u : 0u) |
-                (state.cpr.acq ? 8u : 0u);
+        *data = (state.ted.lock ? 1u : 0u) | (state.cpr.lock && !state.cpr.acq ? 2u : 0u) |
+                (state.ingress_active.enable() ? 4u : 0u) | (state.cpr.acq ? 8u : 0u);
         break;
       case kCregEsn0: *data = static_cast<uint32_t>(state.demap.esn0) & 0xFFFFu; break;
       case kCregFreq: *data = static_cast<uint32_t>(state.cpr.freq); break;

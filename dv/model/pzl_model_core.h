@@ -98,10 +98,10 @@ constexpr uint32_t kTpullReset = 0x00418937u;
 constexpr uint32_t kRingReset = 0x000002DAu;
 constexpr uint32_t kAgcReset = 0x000702ACu;
 constexpr uint32_t kTloopReset = 0x0FC3058Fu;
-constexpr uint32_t kTlockReset = 0x000E0C18u;
+constexpr uint32_t kTlockReset = 0x000B2040u;
 constexpr uint32_t kRhoMinReset = 0x00000400u;
 constexpr uint32_t kCloopReset = 0x0DA806C4u;
-constexpr uint32_t kCacqReset = 0x00880880u;
+constexpr uint32_t kCacqReset = 0x00890A80u;
 constexpr uint32_t kClockReset = 0x00083050u;
 constexpr uint32_t kLlrScaleReset = 0x00000200u;
 constexpr uint32_t kEstReset = 0x00004088u;
@@ -252,6 +252,7 @@ struct Decision {
   int64_t y_q = 0;
   int64_t error = 0;
   bool vote = false;
+  bool frequency_used = false;
 };
 
 struct DemapCarrier {
@@ -375,6 +376,9 @@ class Model {
 
   int num_carriers() const { return num_carriers_; }
   int64_t now() const { return now_; }
+
+  // read-only view of a carrier's datapath state for debug probes
+  const CarrierState& carrier_state(int carrier) const { return carriers_[carrier]; }
 
   // datapath pieces, public for the self-checks
   static std::vector<int16_t> default_coefficients(int set);

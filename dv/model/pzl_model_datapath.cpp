@@ -321,8 +321,9 @@ void Model::ted_stage(Token token) {
   ted.power = ted.power - (ted.power >> average) + power_on;
   ted.difference = ted.difference - floor_shift(ted.difference, average) + (power_on - power_mid);
   ted.age = std::min<int64_t>(ted.age + 1, 65535);
-  const bool rise = ted.age >= (int64_t{1} << average) && 1024 * ted.difference >= lock_on * ted.power;
-  const bool fall = 1024 * ted.difference < lock_off * ted.power;
+  const bool powered = ted.power >= (int64_t{1} << (average + 3));
+  const bool rise = ted.age >= (int64_t{1} << average) && powered && 1024 * ted.difference >= lock_on * ted.power;
+  const bool fall = !powered || 1024 * ted.difference < lock_off * ted.power;
   ted.lock = ted.lock ? !fall : rise;
   if (lock_before && !ted.lock) {
     schedule_event(now_ - kTedSampleDelay + kTedSymbolLatency, Stage::TlockLoss, token.carrier);
@@ -377,8 +378,8 @@ static int64_t sign_of(int64_t value) { return value < 0 ? -1 : 1; }
 
 static uint32_t wrap32(int64_t value) { return static_cast<uint32_t>(static_cast<uint64_t>(value)); }
 
-static int64_t loop_term(int64_t error, uint32_t mantissa, uint32_t shift) {
-  return floor_shift(error * static_cast<int64_t>(mantissa) * 256, static_cast<int>(shift));
+static int64_t loop_term(int64_t error, uint32_t mantissa, int shift) {
+  return floor_shift(error * static_cast<int64_t>(mantissa) * 256, shift);
 }
 
 // folded symbol against the sector lines 256 m >= k M
@@ -391,7 +392,9 @@ Decision cpr_decide(int mod, int64_t z_i, int64_t z_q) {
   const int64_t smaller = std::min(a_i, a_q);
   const bool h = a_i >= a_q;
   auto sector = [&](int64_t k) { return 256 * smaller >= k * larger; };
-  const bool outer = z_i * z_i + z_q * z_q >= 37748736;
+  const int64_t power = z_i * z_i + z_q * z_q;
+  const bool weak = power < 1048576;
+  const bool outer = power >= 37748736;
 
   // decision point magnitudes
   int64_t c = 16384;
@@ -423,8 +426,11 @@ Decision cpr_decide(int mod, int64_t z_i, int64_t z_q) {
   Decision decision;
   decision.y_i = floor_shift(a_i * c + a_q * s, 14);
   decision.y_q = floor_shift(s_i * s_q * (a_q * c - a_i * s), 14);
-  decision.error = mod == kMod16apsk && !outer ? 0 : decision.y_q;
-  decision.vote = vote;
+  decision.frequency_used = !weak && !(mod == kMod16apsk && !outer);
+  if (weak) decision.error = 0;
+  else if (mod == kMod16apsk && !outer) decision.error = 8 * decision.y_q;
+  else decision.error = decision.y_q;
+  decision.vote = vote && !weak;
   return decision;
 }
 
@@ -435,7 +441,7 @@ int64_t frequency_detector(int64_t y_i, int64_t y_q, int64_t prev_i, int64_t pre
 void Model::cpr_stage(Token token) {
   CarrierState& state = carriers_[token.carrier];
   CprCarrier& cpr = state.cpr;
-  const bool lock_before = cpr.lock;
+  const bool reported_before = cpr.lock && !cpr.acq;
   if (token.apply) {
     state.cpr_active = state.shadow;
     schedule_event(now_ + kApplyReportDelay, Stage::Report, token.carrier, kReportCpr);
@@ -452,6 +458,8 @@ void Model::cpr_stage(Token token) {
   const int fll_shift = static_cast<int>((cacq >> 8) & 0x1F);
   const int dwell = static_cast<int>((cacq >> 16) & 0xF);
   const int loss = static_cast<int>((cacq >> 20) & 0xF);
+  const bool acq = cpr.acq;
+  const bool lock = cpr.lock;
 
   // derotation
   int64_t sine = 0;
@@ -463,14 +471,33 @@ void Model::cpr_stage(Token token) {
   // decisions and detectors
   const Decision decision = cpr_decide(mod, z_i, z_q);
   const int64_t fd_stored = cpr.fd;
-  cpr.fd = frequency_detector(decision.y_i, decision.y_q, cpr.prev_i, cpr.prev_q);
-  cpr.prev_i = decision.y_i;
-  cpr.prev_q = decision.y_q;
+  if (decision.frequency_used) {
+    cpr.fd = frequency_detector(decision.y_i, decision.y_q, cpr.prev_i, cpr.prev_q);
+    cpr.prev_i = decision.y_i;
+    cpr.prev_q = decision.y_q;
+  } else {
+    cpr.fd = 0;
+    cpr.prev_i = 0;
+    cpr.prev_q = 0;
+  }
+
+  // gain schedule
+  const int kp_shift = static_cast<int>((cloop >> 8) & 0x1F);
+  const int ki_shift = static_cast<int>((cloop >> 24) & 0x1F);
+  int proportional_shift = kp_shift;
+  int integral_shift = ki_shift;
+  if (acq && !lock) {
+    proportional_shift = std::max(kp_shift - 2, 0);
+    integral_shift = std::max(ki_shift - 4, 0);
+  } else if (acq) {
+    proportional_shift = std::max(kp_shift - 1, 0);
+    integral_shift = std::max(ki_shift - 2, 0);
+  }
 
   // loop filter
-  const int64_t frequency_term = cpr.acq ? floor_shift(fd_stored * fll_mant * 4096, fll_shift) : 0;
-  const int64_t proportional = loop_term(decision.error, cloop & 0xFF, (cloop >> 8) & 0x1F);
-  const int64_t integral = loop_term(decision.error, (cloop >> 16) & 0xFF, (cloop >> 24) & 0x1F);
+  const int64_t frequency_term = acq && !lock ? floor_shift(fd_stored * fll_mant * 4096, fll_shift) : 0;
+  const int64_t proportional = loop_term(decision.error, cloop & 0xFF, proportional_shift);
+  const int64_t integral = loop_term(decision.error, (cloop >> 16) & 0xFF, integral_shift);
   const uint32_t freq = wrap32(static_cast<int64_t>(wrap32(cpr.freq)) + frequency_term + integral);
   cpr.freq = static_cast<int32_t>(freq);
   cpr.phase = wrap32(cpr.phase + proportional + static_cast<int64_t>(freq));
@@ -483,7 +510,6 @@ void Model::cpr_stage(Token token) {
   const int64_t lock_off = 256 * static_cast<int64_t>((clock >> 8) & 0xFF);
   if (!cpr.lock && cpr.lock_metric >= lock_on) cpr.lock = true;
   else if (cpr.lock && cpr.lock_metric < lock_off) cpr.lock = false;
-  if (lock_before && !cpr.lock) schedule_event(now_ + kCprLatency, Stage::ClockLoss, token.carrier);
 
   // acquisition and handover
   if (fll_mant == 0) {
@@ -499,9 +525,13 @@ void Model::cpr_stage(Token token) {
     cpr.count = 0;
   }
 
+  // only a carrier in tracking is reported locked
+  const bool reported = cpr.lock && !cpr.acq;
+  if (reported_before && !reported) schedule_event(now_ + kCprLatency, Stage::ClockLoss, token.carrier);
+
   token.i = z_i;
   token.q = z_q;
-  token.clock = cpr.lock;
+  token.clock = reported;
   token.stage = Stage::Demap;
   schedule(now_ + kCprLatency, token);
 }

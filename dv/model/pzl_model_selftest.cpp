@@ -254,7 +254,9 @@ void test_registers() {
   h.write(0x030, 0xFFFFFFFFu);
   h.idle(1);
   check(h.read(0x024) == 0xFFFFu && h.read(0x030) == 0xFFFFu, "LLR_SCALE and RHO_MIN keep [15:0]");
-  check(h.read(carrier_reg(4, 0x14)) == 0x00880880u, "CACQ reset value");
+  check(h.read(carrier_reg(4, 0x14)) == 0x00890A80u, "CACQ reset value");
+  check(h.read(0x028) == 0x000B2040u && h.read(0x02C) == 0x00083050u, "TLOCK and CLOCK reset values");
+  check(h.read(carrier_reg(4, 0x10)) == 0x0DA806C4u, "CLOOP reset value");
   h.write(carrier_reg(1, 0x00), 0xFFFFFFFFu);
   h.idle(1);
   check(h.read(carrier_reg(1, 0x00)) == 0xFFu, "CFG masked to [7:0]");
@@ -434,7 +436,7 @@ void test_cpr_decisions() {
   const double degree = pi / 180.0;
   std::mt19937_64 random(7);
   std::uniform_real_distribution<double> angle(-pi, pi);
-  std::uniform_real_distribution<double> radius(1000.0, 23000.0);
+  std::uniform_real_distribution<double> radius(300.0, 23000.0);
 
   const char* names[4] = {"bpsk", "qpsk", "8psk", "16apsk"};
   for (int mod = 0; mod < 4; ++mod) {
@@ -455,6 +457,8 @@ void test_cpr_decisions() {
       if (mod == pzl::kModQpsk) set = {pi / 2, pi / 4, std::sqrt(2.0), 22.5 * degree};
       if (mod == pzl::kMod8psk) set = {pi / 4, 0.0, 1.0, 11.25 * degree};
       const bool outer = magnitude >= 6144.0;
+      const bool weak = magnitude < 1024.0;
+      if (std::fabs(magnitude - 1024.0) < 2.0) continue;
       if (mod == pzl::kMod16apsk) {
         if (std::fabs(magnitude - 6144.0) < 2.0) continue;
         set = outer ? Constellation{pi / 6, pi / 12, 1.0, 7.5 * degree}
@@ -476,14 +480,98 @@ void test_cpr_decisions() {
         if (points) detail += text("z (%.0f, %.0f) y_i %.0f ", z_i, z_q, decision.y_i);
         points = false;
       }
-      if (decision.vote != (std::fabs(offset) < set.window)) votes = false;
-      const double error = mod == pzl::kMod16apsk && !outer ? 0.0 : y_q;
-      if (std::fabs(decision.error - error) > 3.0) errors = false;
+      if (decision.vote != (!weak && std::fabs(offset) < set.window)) votes = false;
+      double error = y_q;
+      if (weak) error = 0.0;
+      else if (mod == pzl::kMod16apsk && !outer) error = 8.0 * y_q;
+      if (std::fabs(decision.error - error) > (error == y_q ? 3.0 : 24.0)) errors = false;
     }
     check(points && compared > 100000, std::string(names[mod]) + " stripped symbol is z times the nearest point",
           text("%.0f symbols ", compared) + detail);
     check(votes, std::string(names[mod]) + " lock vote within half a sector of the point");
-    check(errors, std::string(names[mod]) + " phase error is the stripped quadrature part");
+    check(errors, std::string(names[mod]) + " phase error is the stripped quadrature part, 0 when weak");
+  }
+}
+
+// every point inside radius 1024 votes -1 and drives no detector
+
+void test_weak_symbols() {
+  bool quiet = true;
+  std::string detail;
+  for (int mod = 0; mod < 4; ++mod) {
+    for (int64_t z_i = -1024; z_i <= 1024; ++z_i) {
+      for (int64_t z_q = -1024; z_q <= 1024; ++z_q) {
+        if (z_i * z_i + z_q * z_q >= 1048576) continue;
+        const pzl::Decision decision = pzl::cpr_decide(mod, z_i, z_q);
+        if (decision.vote || decision.error != 0 || decision.frequency_used) {
+          if (quiet) detail = text("mod %.0f z (%.0f, %.0f)", mod, z_i, z_q);
+          quiet = false;
+        }
+      }
+    }
+  }
+  check(quiet, "weak symbols never vote locked and give e = 0", detail);
+
+  // the first point on the axis outside the circle is strong again
+  const pzl::Decision inside = pzl::cpr_decide(pzl::kModBpsk, 1023, 0);
+  const pzl::Decision outside = pzl::cpr_decide(pzl::kModBpsk, 1024, 0);
+  check(!inside.vote && outside.vote && outside.frequency_used, "weak threshold at |z|^2 = 2^20");
+}
+
+// a silent carrier never reports either lock, even with zero thresholds
+
+void test_zero_carrier() {
+  struct Setting {
+    uint32_t tlock;
+    uint32_t clock;
+    uint32_t cacq;
+    const char* name;
+  };
+  const Setting settings[3] = {{0x000B2040u, 0x00083050u, 0x00890A80u, "reset registers"},
+                               {0x00000000u, 0x00000000u, 0x00890A80u, "zero thresholds"},
+                               {0x00000000u, 0x00000000u, 0x00890A00u, "zero thresholds, FLL_MANT = 0"}};
+  for (const Setting& setting : settings) {
+    Harness h(8);
+    h.write(0x028, setting.tlock);
+    h.idle(1);
+    h.write(0x02C, setting.clock);
+    h.idle(1);
+    for (int carrier = 0; carrier < 4; ++carrier) {
+      h.write(carrier_reg(carrier, 0x14), setting.cacq);
+      h.idle(1);
+      h.write(carrier_reg(carrier, 0x00), 0x21u | (static_cast<uint32_t>(carrier) << 1));
+      h.idle(1);
+    }
+    h.write(kCommit, 0xF);
+    h.idle(8);
+
+    bool silent = true;
+    int fewest = 1 << 30;
+    std::string detail;
+    std::vector<int> counts(4, 0);
+    for (int cycle = 0; cycle < 8 * 4 * 5000; ++cycle) {
+      pzl_model_cycle(h.model, 1, 0, cycle % 8);
+      long long beat = 0;
+      for (int carrier = 0; carrier < 4; ++carrier) {
+        while (pzl_model_pop(h.model, carrier, &beat)) {
+          ++counts[carrier];
+          if ((static_cast<unsigned long long>(beat) >> 30) & 3u) {
+            if (silent) detail = text("carrier %.0f symbol %.0f", carrier, counts[carrier]);
+            silent = false;
+          }
+        }
+      }
+    }
+    h.idle(300);
+    for (int carrier = 0; carrier < 4; ++carrier) {
+      fewest = std::min(fewest, counts[carrier]);
+      if (h.read(carrier_reg(carrier, 0x20)) & 3u) {
+        silent = false;
+        detail += text(" CSTATUS of carrier %.0f is 0x%.0f", carrier, h.read(carrier_reg(carrier, 0x20)));
+      }
+    }
+    check(silent && fewest > 4000, std::string("all-zero carrier never shows TLOCK or CLOCK, ") + setting.name,
+          text("%.0f symbols on the slowest carrier ", fewest) + detail);
   }
 }
 
@@ -546,7 +634,7 @@ Rotation run_rotation(double f, uint32_t cacq, int samples) {
 
 void test_pull_in() {
   for (double f : {0.006, -0.012, 0.02}) {
-    const Rotation run = run_rotation(f, 0x00880880u, 80000);
+    const Rotation run = run_rotation(f, 0x00890A80u, 80000);
     const double freq = static_cast<int32_t>(run.freq) / 4294967296.0;
     check(std::fabs(freq / f - 1.0) < 0.01 && (run.status & 0xAu) == 0x2u && run.acquiring_symbols > 256,
           "fll pulls FREQ to the carrier rotation, then hands over",
@@ -554,7 +642,7 @@ void test_pull_in() {
               text("acquiring for %.0f symbols", run.acquiring_symbols));
   }
 
-  const Rotation off = run_rotation(0.02, 0x00880800u, 80000);
+  const Rotation off = run_rotation(0.02, 0x00890A00u, 80000);
   check(off.acquiring_symbols == 0 && (off.status & 0x8u) == 0, "FLL_MANT = 0 never acquires",
         text("acquiring for %.0f symbols", off.acquiring_symbols));
 }
@@ -844,6 +932,8 @@ int main() {
   test_output();
   test_8psk_output();
   test_cpr_decisions();
+  test_weak_symbols();
+  test_zero_carrier();
   test_frequency_detector();
   test_pull_in();
   test_normalizers();

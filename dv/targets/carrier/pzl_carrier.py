@@ -23,9 +23,6 @@ LOCK_LIMIT = 8000
 LOCK_HOLD = 1000
 LOCK_FRACTION = 0.95
 
-# tlock for roll-off 0.35 at 7 dB: ON 80, OFF 40, AVG 10
-TLOCK_TRIAL = 0x000A2850
-
 ESN0_TOLERANCE_DB = 1.0
 FREQ_TOLERANCE = 5e-4
 NOISE_ESN0_MAX = 128
@@ -199,18 +196,17 @@ def report_lock(runner, results, label, require):
         runner.fail("%s: %.1f%% of trials locked, target %.0f%%" % (label, 100 * fraction, 100 * LOCK_FRACTION))
 
 
+# the lock scenarios use roll-off 0.35, for which the reset TLOCK (ON 64, AVG 11) is rated at 7 dB,
+# so every register keeps its reset value
 def command_lock(runner, args):
     seeds = [int(s) for s in args.seeds.split(",")]
-    reset = lock_trials(runner, "lock_qpsk", seeds, args.tag + "_reset")
-    report_lock(runner, reset, "lock, reset TLOCK", True)
-    trial = lock_trials(runner, "lock_qpsk", seeds, args.tag + "_tlock", regs=[(0x028, TLOCK_TRIAL)])
-    report_lock(runner, trial, "lock, TLOCK 0x%08X" % TLOCK_TRIAL, True)
+    results = lock_trials(runner, "lock_qpsk", seeds, args.tag)
+    report_lock(runner, results, "lock, reset registers", True)
 
 
 def command_onset(runner, args):
-    results = lock_trials(runner, "onset_qpsk", [11], args.tag,
-                          regs=[(0x028, TLOCK_TRIAL)])
-    report_lock(runner, results, "noise then signal, TLOCK 0x%08X" % TLOCK_TRIAL, True)
+    results = lock_trials(runner, "onset_qpsk", [11], args.tag)
+    report_lock(runner, results, "noise then signal, reset registers", True)
 
 
 def resolve(sent, received, modulation, ring):
@@ -398,7 +394,7 @@ def command_estimator(runner, args):
             runner.fail(label + ": ESN0 %.2f dB, truth %.2f dB" % (measured, params["esn0_db"]))
         if abs(signed / 2.0 ** 32 - float(params["dft"])) > FREQ_TOLERANCE:
             runner.fail(label + ": FREQ %.5f, truth %.5f" % (signed / 2.0 ** 32, params["dft"]))
-        if (status & 0xB) != 0x2:
+        if (status & 0xA) != 0x2:
             runner.fail(label + ": CSTATUS %x, carrier lock without acquisition expected" % status)
 
 

@@ -6,11 +6,7 @@
 #include <string>
 #include <vector>
 
-// The probe reads the per-carrier loop state, which the model keeps private. The
-// access specifier is lifted for this file only, which leaves the class layout unchanged.
-#define private public
 #include "pzl_model_core.h"
-#undef private
 
 namespace {
 
@@ -122,7 +118,7 @@ int main(int argc, char** argv) {
 
     for (int c = 0; c < carriers; ++c) {
       Track& track = tracks[c];
-      const pzl::CarrierState& state = model.carriers_[c];
+      const pzl::CarrierState& state = model.carrier_state(c);
 
       // interpolator run, seen as a change of the nco
       if (!track.started && state.interp.time != 0) {
