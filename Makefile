@@ -105,6 +105,8 @@ $(ELAB_TARGETS): elab-%: check-files
 -include dv/unit/*/unit.mk
 -include dv/tb/tests.mk
 -include dv/targets/*/targets.mk
+-include syn/synth.mk
+-include syn/power.mk
 
 # the testbench builds are shared by many tests, so they are built once up front
 ifneq ($(wildcard dv/tb/tests.mk),)

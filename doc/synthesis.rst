@@ -14,9 +14,11 @@ Running
 
 ``make synth`` synthesizes the top and the eight units and prints a table
 of the results. ``make synth-<module>`` runs one of them, for example
-``make synth-pzl_interp``. Each run takes about three minutes for 90,000
-cells. At most ``SYN_JOBS`` = 2 runs are in flight, and each passes at most
-four cores to the flow.
+``make synth-pzl_interp``. A unit takes a few minutes and the top about half
+an hour. At most ``SYN_JOBS`` = 2 runs are in flight, and each passes at
+most four cores to the flow. The flow is started without the jobserver of
+``make synth``, because its rule for ``1_2_yosys.v`` and ``1_2_yosys.sdc``
+would otherwise run synthesis twice at once on the same files.
 
 .. list-table::
    :header-rows: 1
@@ -131,29 +133,125 @@ separately on the elaborated RTL.
 Results
 -------
 
-The table lists the large build at the slow corner. Depth is the number of
-cells on the worst path.
+The table lists the large build at the slow corner. Slack is the worst setup
+slack of any path, register slack that of paths between flops, and depth the
+number of cells on the worst path.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 10 10 10 10 44
+   :widths: 14 9 8 8 9 7 45
 
    * - Module
      - Cells
      - Flops
      - Slack (ps)
+     - Register slack (ps)
      - Depth
      - Worst path
+   * - ``pzl_demod``
+     - 561,538
+     - 76,768
+     - 517
+     - 517
+     - 39
+     - ``u_cpr.u_detect.prev_q_pipe`` to ``u_cpr.u_detect.fd_backward_s12``
    * - ``pzl_ingress``
      - 11,445
      - 1,582
      - 1,245
+     - 1,245
      - 24
      - ``ing_gain_s2`` to ``ing_product_q_s3``
+   * - ``pzl_mf_rail``
+     - 37,906
+     - 2,112
+     - 550
+     - 903
+     - 30
+     - ``mf_coef_s3`` to ``g_sum1.g_add.right``
+   * - ``pzl_mf``
+     - 97,175
+     - 7,487
+     - 852
+     - 921
+     - 12
+     - ``ctx_coef_rd_set`` to ``mf_coef_rd_data``
+   * - ``pzl_interp``
+     - 84,766
+     - 13,304
+     - 789
+     - 923
+     - 15
+     - ``mf_slot`` to ``itp_mark_valid``
+   * - ``pzl_ted``
+     - 94,781
+     - 15,106
+     - 779
+     - 779
+     - 33
+     - ``u_lock.sp_s7`` to ``u_lock.off_prod_s8``
+   * - ``pzl_cpr``
+     - 66,433
+     - 11,106
+     - 741
+     - 741
+     - 31
+     - ``u_loop.freq_next_s14`` to ``u_loop.g_row.phase_row``
+   * - ``pzl_demap``
+     - 124,740
+     - 18,391
+     - 586
+     - 671
+     - 34
+     - ``ctx_shadow_cfg`` to ``scale_product_d1``
+   * - ``pzl_ctx``
+     - 61,575
+     - 9,831
+     - 628
+     - 991
+     - 26
+     - ``ing_gap_slot`` to ``u_stats.g_counter.gaps_q``
 
-Notes
------
+Every RAM above 4,096 bits is built from tiles. In the top these are the two
+matched filter histories (11 ``fakeregfile_32x46`` each) and the output FIFO
+(4 ``fakeregfile_128x64``). Every ``pzl_clock_gate`` maps to one
+``ICGx1_ASAP7_75t_R``. No latch, loop or initial value is found. The only
+read-only arrays are the two 1024 x 15 sine tables of ``pzl_cpr`` and a
+256 x 17 table in ``pzl_ted``, which become logic.
 
-``pzl_interp`` keeps its per-carrier state in flops (13,304 bits), and
-the read multiplexers of those arrays make it the largest unit after the
-matched filter.
+No path fails before placement. The closest ones are a 32-way select of a
+shadow field followed by a multiply in one stage (``pzl_demap``, from
+``ctx_shadow_cfg`` to ``scale_product_d1``) and the frequency detector
+product of ``pzl_cpr`` (``prev_q_pipe`` to ``fd_backward_s12``, 39 cells),
+which will lose part of their margin to wires and skew in layout.
+
+Layout size
+-----------
+
+Only ``pzl_ingress`` and ``pzl_mf_rail`` fit a 40,000-cell layout run.
+``pzl_mf`` without its rails has 21,363 cells and fits as well. The other
+units exceed the limit, and most of their area is per-carrier state kept in
+flops together with the 32-way read multiplexers of that state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Unit
+     - Cells
+     - Largest state in flops (bits)
+   * - ``pzl_interp``
+     - 84,766
+     - ``queue_value`` 4,096, ``hist_i`` 1,536, ``hist_q`` 1,536, ``active_step`` 1,024
+   * - ``pzl_ted``
+     - 94,781
+     - ``u_lock.u_lock_ram`` 2,528, ``norm_data`` 1,955, ``u_mid_ram`` 1,024, ``u_prev_ram`` 1,024
+   * - ``pzl_cpr``
+     - 66,433
+     - ``u_loop.g_row.freq_row`` 1,024, ``u_loop.g_row.phase_row`` 1,024, ``gain_active`` 832, ``cacq_active`` 672
+   * - ``pzl_demap``
+     - 124,740
+     - ``apsk_active`` 1,536, ``u_est.g_moment_row.m4_row`` 1,216, ``radii_pipe`` 1,152, ``u_est.g_moment_row.m2_row`` 800
+   * - ``pzl_ctx``
+     - 61,575
+     - ``u_apb.g_shadow.apsk_q`` 1,536, ``u_apb.g_shadow.step_q`` 1,024, ``u_apb.g_shadow.cloop_q`` 832, ``u_apb.g_shadow.tloop_q`` 832
