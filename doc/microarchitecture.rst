@@ -54,7 +54,7 @@ Units
      - shadows, counters, FIFO pointers, drop flag, drain timer
 
 Shared blocks: ``pzl_ram_1r1w``, ``pzl_clock_gate``, ``pzl_reset_sync``,
-``pzl_rr_arbiter``, ``pzl_sqrt``, ``pzl_recip`` and later ``pzl_cordic``.
+``pzl_rr_arbiter``, ``pzl_sqrt``, ``pzl_recip`` and ``pzl_cordic``.
 
 Conventions
 -----------
