@@ -822,3 +822,83 @@ Detector modes
        run waits the same number of cycles without the change. Every beat
        matches the model in both runs, the beats of every other carrier are
        identical between the runs, and carrier 2 must differ
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` contains 30 deliberate one-line
+faults in the RTL of the datapath units and ``pzl_ctx``, half in control
+logic and half in the datapath. ``dv/mutants/draw.py`` draws the lines with
+a seeded ``shuf`` and applies the first operator of a fixed list that fits
+the line (inverted condition, ``==`` to ``!=``, ``+`` to ``-``, swapped
+operands, dropped term, constant off by one, enable stuck at 1 and others).
+Every row names the unit test that must catch the fault. A row leaves the
+table only when its line is gone from the RTL or the mutant does not build,
+and a later draw adds a new row in its place.
+
+``make mutants`` copies the tree without ``build`` and ``.git`` to
+``build/mutants/<id>/tree``, applies the fault to the copy and runs the named
+test there, so the product RTL is never changed. Every named test must first
+pass on an unmodified copy, and three times its run time (at least 300 s) is
+the wall-clock limit of its mutants. A mutant is killed when its test fails.
+A build error or a wall-clock time-out is not a kill, but the cycle watchdog
+of a testbench is. ``MUTANT_IDS`` selects rows and ``MUTANT_JOBS`` sets the
+number of parallel runs. The results are written to
+``build/mutants/results.tsv``.
+
+A mutant that survives must be proved equivalent or waived, and at most two
+rows may be waived, each with its reason in the status column. A proof is an
+eqy configuration ``dv/mutants/eqy/<id>.eqy`` that compares the unit with
+and without the fault, and it is repeated whenever the mutant survives. The
+surviving faults are enables stuck at 1 on the data registers of a pipeline
+stage that is read only together with the valid of the next stage. Their
+proofs therefore leave the mutated stage and its valid out of the name
+matching, so that both stay in one partition and the induction sees the
+load one cycle before the use. Registers without reset start at zero in
+both designs. ``make mutants`` fails when a row survives without a proof or
+waiver, when a row does not build or its line is gone, on a time-out and
+when a test fails on the unmodified tree. CI runs it as the ``mutants``
+entry of ``dv/tests/list.txt`` with two jobs.
+
+Note that ``unit-mf`` is built with ``--x-assign unique`` and run with
+``+verilator+rand+reset+2``, so that an out-of-range select reads a random
+value instead of zero. An unused coefficient word (index 21 to 31) must read
+zero, and without this option a decode that selects beyond the table would
+still pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Outcome
+     - Rows
+     - Mutants
+   * - Killed by the named test
+     - 28
+     - Every row not listed below
+   * - Proved equivalent
+     - 1
+     - ``m33`` (``pzl_interp``, s2 stage enable), proved with
+       ``dv/mutants/eqy/m33.eqy`` on the small build in about 2 minutes
+   * - Waived
+     - 1
+     - ``m06``
+
+.. list-table:: Waivers
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Row
+     - Unit
+     - Reason
+   * - ``m06``
+     - ``pzl_interp_farrow``
+     - The s4 registers are loaded in every cycle instead of with
+       ``strobe_pipe[3]``. They are read only with ``strobe_pipe[4]``, one
+       cycle after the enabled load, so the fault is equivalent by
+       inspection. ``dv/mutants/eqy/m06.eqy`` proves 165 of its 166
+       partitions, but the partition through the ``c3_s4 * mu_s4`` product
+       stayed undecided after 10 minutes with both smtbmc (bitwuzla) and
+       abc pdr
+
+A full run with ``MUTANT_JOBS=2`` takes about 11 minutes of wall-clock time.

@@ -300,6 +300,7 @@ module pzl_ctx_apb #(
   generate
     for (c = 0; c < NUM_CARRIERS; c = c + 1) begin : g_shadow
       wire                   shadow_write;
+      wire                   shadow_clk;
       reg  [31:0]            cfg_q;
       reg  [31:0]            step_q;
       reg  [31:0]            tloop_q;
@@ -311,7 +312,15 @@ module pzl_ctx_apb #(
 
       assign shadow_write = carrier_write && is_shadow && (carrier_slot == c);
 
-      always @(posedge clk or negedge rst_n) begin
+      // open while rst_n is low, since a simulator resets a gated row only on an edge
+      pzl_clock_gate u_shadow_gate (
+          .clk        (clk),
+          .enable     (shadow_write || !rst_n),
+          .test_enable(1'b0),
+          .gated_clk  (shadow_clk)
+      );
+
+      always @(posedge shadow_clk or negedge rst_n) begin
         if (!rst_n) begin
           cfg_q   <= PZL_CFG_RESET;
           step_q  <= PZL_STEP_RESET;
@@ -321,7 +330,7 @@ module pzl_ctx_apb #(
           cacq_q  <= PZL_CACQ_RESET;
           ring_q  <= PZL_RING_RESET[PZL_RING_W-1:0];
           apsk_q  <= PZL_CTX_APSK_RESET;
-        end else if (shadow_write) begin
+        end else begin
           if (is_cfg) begin
             cfg_q <= pwdata & PZL_CFG_MASK;
           end

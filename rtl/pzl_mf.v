@@ -77,7 +77,7 @@ module pzl_mf (
   genvar stage;
 
   // coefficient table
-  reg [PZL_MF_TABLE_W-1:0] mf_coef_table_q;
+  wire [PZL_MF_TABLE_W-1:0] mf_coef_table;
 
   generate
     for (word = 0; word < NUM_WORDS; word = word + 1) begin : g_word
@@ -86,19 +86,31 @@ module pzl_mf (
       localparam [PZL_SET_W-1:0] WORD_SET = SET_NUMBER[PZL_SET_W-1:0];
       localparam [PZL_MF_INDEX_W-1:0] WORD_INDEX = INDEX_NUMBER[PZL_MF_INDEX_W-1:0];
 
-      wire write;
+      wire                  write;
+      wire                  word_clk;
+      reg  [PZL_COEF_W-1:0] word_q;
 
       assign write = ctx_coef_wr_valid && (ctx_coef_wr_set == WORD_SET) &&
           (ctx_coef_wr_index == WORD_INDEX);
 
-      always @(posedge clk or negedge rst_n) begin
+      // one gate per word, open while rst_n is low because a simulator resets a
+      // gated flop only on an edge
+      pzl_clock_gate u_word_gate (
+          .clk        (clk),
+          .enable     (write || !rst_n),
+          .test_enable(1'b0),
+          .gated_clk  (word_clk)
+      );
+
+      always @(posedge word_clk or negedge rst_n) begin
         if (!rst_n) begin
-          mf_coef_table_q[word*PZL_COEF_W+:PZL_COEF_W] <=
-              PZL_MF_COEF_DEFAULT[word*PZL_COEF_W+:PZL_COEF_W];
-        end else if (write) begin
-          mf_coef_table_q[word*PZL_COEF_W+:PZL_COEF_W] <= ctx_coef_wr_data;
+          word_q <= PZL_MF_COEF_DEFAULT[word*PZL_COEF_W+:PZL_COEF_W];
+        end else begin
+          word_q <= ctx_coef_wr_data;
         end
       end
+
+      assign mf_coef_table[word*PZL_COEF_W+:PZL_COEF_W] = word_q;
     end
   endgenerate
 
@@ -106,7 +118,7 @@ module pzl_mf (
   wire [PZL_MF_SET_BITS-1:0] mf_rd_set_words;
   wire mf_rd_index_valid;
 
-  assign mf_rd_set_words = mf_coef_table_q[ctx_coef_rd_set*PZL_MF_SET_BITS+:PZL_MF_SET_BITS];
+  assign mf_rd_set_words = mf_coef_table[ctx_coef_rd_set*PZL_MF_SET_BITS+:PZL_MF_SET_BITS];
   assign mf_rd_index_valid = ctx_coef_rd_index < PZL_NUM_COEF;
   assign mf_coef_rd_data = mf_rd_index_valid ?
       mf_rd_set_words[ctx_coef_rd_index*PZL_COEF_W+:PZL_COEF_W] : {PZL_COEF_W{1'b0}};
@@ -193,10 +205,17 @@ module pzl_mf (
   // coefficient fetch, shared by both rails
   reg [PZL_MF_SET_BITS-1:0] mf_coef_s3;
 
-  always @(posedge clk) begin
-    if (mf_valid_q[2]) begin
-      mf_coef_s3 <= mf_coef_table_q[mf_set_s2*PZL_MF_SET_BITS+:PZL_MF_SET_BITS];
-    end
+  wire mf_clk_s3;
+
+  pzl_clock_gate u_gate_s3 (
+      .clk        (clk),
+      .enable     (mf_valid_q[2]),
+      .test_enable(1'b0),
+      .gated_clk  (mf_clk_s3)
+  );
+
+  always @(posedge mf_clk_s3) begin
+    mf_coef_s3 <= mf_coef_table[mf_set_s2*PZL_MF_SET_BITS+:PZL_MF_SET_BITS];
   end
 
   // rails

@@ -42,29 +42,42 @@ module pzl_mf_rail (
     end
   end
 
+  // stage clocks, each opened by the token that enters the stage
+  wire [LAST_STAGE:0] mf_stage_load = {mf_valid_q, mf_valid_s0};
+  wire [LAST_STAGE:0] mf_stage_clk;
+
+  genvar stage;
+
+  generate
+    for (stage = 0; stage <= LAST_STAGE; stage = stage + 1) begin : g_stage_gate
+      pzl_clock_gate u_gate (
+          .clk        (clk),
+          .enable     (mf_stage_load[stage]),
+          .test_enable(1'b0),
+          .gated_clk  (mf_stage_clk[stage])
+      );
+    end
+  endgenerate
+
   // history read
   wire [PZL_MF_HIST_W-1:0] mf_history_s1;
   reg [SLOT_W-1:0] mf_slot_s1;
   reg mf_first_s1;
   reg [PZL_IQ_W-1:0] mf_sample_s1;
 
-  always @(posedge clk) begin
-    if (mf_valid_s0) begin
-      mf_slot_s1 <= mf_slot_s0;
-      mf_first_s1 <= mf_first_s0;
-      mf_sample_s1 <= mf_sample_s0;
-    end
+  always @(posedge mf_stage_clk[0]) begin
+    mf_slot_s1 <= mf_slot_s0;
+    mf_first_s1 <= mf_first_s0;
+    mf_sample_s1 <= mf_sample_s0;
   end
 
   // window, newest sample in the low bits
   reg [SLOT_W-1:0] mf_slot_s2;
   reg [PZL_MF_WINDOW_W-1:0] mf_window_s2;
 
-  always @(posedge clk) begin
-    if (mf_valid_q[1]) begin
-      mf_slot_s2 <= mf_slot_s1;
-      mf_window_s2 <= {mf_first_s1 ? {PZL_MF_HIST_W{1'b0}} : mf_history_s1, mf_sample_s1};
-    end
+  always @(posedge mf_stage_clk[1]) begin
+    mf_slot_s2 <= mf_slot_s1;
+    mf_window_s2 <= {mf_first_s1 ? {PZL_MF_HIST_W{1'b0}} : mf_history_s1, mf_sample_s1};
   end
 
   pzl_ram_1r1w #(
@@ -98,10 +111,8 @@ module pzl_mf_rail (
         assign pair_sum = near_sample + far_sample;
       end
 
-      always @(posedge clk) begin
-        if (mf_valid_q[2]) begin
-          mf_preadd_s3[tap*PZL_MF_PREADD_W+:PZL_MF_PREADD_W] <= pair_sum;
-        end
+      always @(posedge mf_stage_clk[2]) begin
+        mf_preadd_s3[tap*PZL_MF_PREADD_W+:PZL_MF_PREADD_W] <= pair_sum;
       end
     end
   endgenerate
@@ -121,10 +132,8 @@ module pzl_mf_rail (
       assign coefficient = mf_coef_s3[tap*PZL_COEF_W+:PZL_COEF_W];
       assign product = pair_sum * coefficient;
 
-      always @(posedge clk) begin
-        if (mf_valid_q[3]) begin
-          mf_term_s4[tap*PZL_MF_TERM_W+:PZL_MF_TERM_W] <= product[PZL_MF_PRODUCT_W-1:1];
-        end
+      always @(posedge mf_stage_clk[3]) begin
+        mf_term_s4[tap*PZL_MF_TERM_W+:PZL_MF_TERM_W] <= product[PZL_MF_PRODUCT_W-1:1];
       end
     end
   endgenerate
@@ -147,10 +156,8 @@ module pzl_mf_rail (
         assign sum = {left[PZL_MF_TERM_W-1], left};
       end
 
-      always @(posedge clk) begin
-        if (mf_valid_q[4]) begin
-          mf_sum1_s5[tap*PZL_MF_SUM1_W+:PZL_MF_SUM1_W] <= sum;
-        end
+      always @(posedge mf_stage_clk[4]) begin
+        mf_sum1_s5[tap*PZL_MF_SUM1_W+:PZL_MF_SUM1_W] <= sum;
       end
     end
   endgenerate
@@ -173,10 +180,8 @@ module pzl_mf_rail (
         assign sum = {left[PZL_MF_SUM1_W-1], left};
       end
 
-      always @(posedge clk) begin
-        if (mf_valid_q[5]) begin
-          mf_sum2_s6[tap*PZL_MF_SUM2_W+:PZL_MF_SUM2_W] <= sum;
-        end
+      always @(posedge mf_stage_clk[5]) begin
+        mf_sum2_s6[tap*PZL_MF_SUM2_W+:PZL_MF_SUM2_W] <= sum;
       end
     end
   endgenerate
@@ -194,10 +199,8 @@ module pzl_mf_rail (
       assign right = mf_sum2_s6[(2*tap+1)*PZL_MF_SUM2_W+:PZL_MF_SUM2_W];
       assign sum = left + right;
 
-      always @(posedge clk) begin
-        if (mf_valid_q[6]) begin
-          mf_sum3_s7[tap*PZL_MF_SUM3_W+:PZL_MF_SUM3_W] <= sum;
-        end
+      always @(posedge mf_stage_clk[6]) begin
+        mf_sum3_s7[tap*PZL_MF_SUM3_W+:PZL_MF_SUM3_W] <= sum;
       end
     end
   endgenerate
@@ -214,14 +217,13 @@ module pzl_mf_rail (
   assign mf_sum3_1_s7 = mf_sum3_s7[1*PZL_MF_SUM3_W+:PZL_MF_SUM3_W];
   assign mf_sum3_2_s7 = mf_sum3_s7[2*PZL_MF_SUM3_W+:PZL_MF_SUM3_W];
 
-  always @(posedge clk) begin
-    if (mf_valid_q[7]) begin
-      mf_sum4_0_s8 <= mf_sum3_0_s7 + mf_sum3_1_s7;
-      mf_sum4_1_s8 <= {mf_sum3_2_s7[PZL_MF_SUM3_W-1], mf_sum3_2_s7};
-    end
-    if (mf_valid_q[8]) begin
-      mf_acc_s9 <= mf_sum4_0_s8 + mf_sum4_1_s8;
-    end
+  always @(posedge mf_stage_clk[7]) begin
+    mf_sum4_0_s8 <= mf_sum3_0_s7 + mf_sum3_1_s7;
+    mf_sum4_1_s8 <= {mf_sum3_2_s7[PZL_MF_SUM3_W-1], mf_sum3_2_s7};
+  end
+
+  always @(posedge mf_stage_clk[8]) begin
+    mf_acc_s9 <= mf_sum4_0_s8 + mf_sum4_1_s8;
   end
 
   // round, shift and saturate to Q1.15
@@ -233,18 +235,18 @@ module pzl_mf_rail (
 
   assign mf_shifted_s10 = mf_rounded_s10 >>> PZL_MF_OUT_SHIFT;
 
-  always @(posedge clk) begin
-    if (mf_valid_q[9]) begin
-      mf_rounded_s10 <= mf_acc_s9 + PZL_MF_ROUND;
-    end
-    if (mf_valid_q[10]) begin
-      mf_saturated_s11 <= (mf_shifted_s10 > OUT_MAX) ? OUT_MAX[PZL_DATA_W-1:0] :
-                          (mf_shifted_s10 < OUT_MIN) ? OUT_MIN[PZL_DATA_W-1:0] :
-                          mf_shifted_s10[PZL_DATA_W-1:0];
-    end
-    if (mf_valid_q[11]) begin
-      mf_filtered_q <= mf_saturated_s11;
-    end
+  always @(posedge mf_stage_clk[9]) begin
+    mf_rounded_s10 <= mf_acc_s9 + PZL_MF_ROUND;
+  end
+
+  always @(posedge mf_stage_clk[10]) begin
+    mf_saturated_s11 <= (mf_shifted_s10 > OUT_MAX) ? OUT_MAX[PZL_DATA_W-1:0] :
+                        (mf_shifted_s10 < OUT_MIN) ? OUT_MIN[PZL_DATA_W-1:0] :
+                        mf_shifted_s10[PZL_DATA_W-1:0];
+  end
+
+  always @(posedge mf_stage_clk[11]) begin
+    mf_filtered_q <= mf_saturated_s11;
   end
 
   assign mf_filtered_s12 = mf_filtered_q;

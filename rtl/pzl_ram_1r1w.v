@@ -33,29 +33,42 @@ module pzl_ram_1r1w #(
     if (!USE_MACRO) begin : g_flops
 
       wire [WIDTH*DEPTH-1:0] row_data;
+      wire                   rd_clk;
       reg  [      WIDTH-1:0] rd_data_q;
 
+      // each row and the read register clock only when they load
       for (row = 0; row < DEPTH; row = row + 1) begin : g_row
         localparam [ADDR_W-1:0] ROW_ADDR = row;
 
         wire            row_wr_en;
+        wire            row_clk;
         reg [WIDTH-1:0] row_q;
 
         assign row_wr_en = wr_en && (wr_addr == ROW_ADDR);
 
-        always @(posedge clk) begin
-          if (row_wr_en) begin
-            row_q <= wr_data;
-          end
+        pzl_clock_gate u_row_gate (
+            .clk        (clk),
+            .enable     (row_wr_en),
+            .test_enable(1'b0),
+            .gated_clk  (row_clk)
+        );
+
+        always @(posedge row_clk) begin
+          row_q <= wr_data;
         end
 
         assign row_data[row*WIDTH+:WIDTH] = row_q;
       end
 
-      always @(posedge clk) begin
-        if (rd_en) begin
-          rd_data_q <= row_data[rd_addr*WIDTH+:WIDTH];
-        end
+      pzl_clock_gate u_rd_gate (
+          .clk        (clk),
+          .enable     (rd_en),
+          .test_enable(1'b0),
+          .gated_clk  (rd_clk)
+      );
+
+      always @(posedge rd_clk) begin
+        rd_data_q <= row_data[rd_addr*WIDTH+:WIDTH];
       end
 
       assign rd_data = rd_data_q;

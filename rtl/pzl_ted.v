@@ -127,12 +127,19 @@ module pzl_ted (
     end
   end
 
-  always @(posedge clk) begin
-    if (itp_valid) begin
-      scnt_s0 <= itp_scnt;
-      i_s0    <= itp_i;
-      q_s0    <= itp_q;
-    end
+  wire clk_s0;
+
+  pzl_clock_gate u_gate_s0 (
+      .clk        (clk),
+      .enable     (itp_valid),
+      .test_enable(1'b0),
+      .gated_clk  (clk_s0)
+  );
+
+  always @(posedge clk_s0) begin
+    scnt_s0 <= itp_scnt;
+    i_s0    <= itp_i;
+    q_s0    <= itp_q;
   end
 
   // active configuration
@@ -246,19 +253,26 @@ module pzl_ted (
     end
   end
 
-  always @(posedge clk) begin
-    if (symbol_s0) begin
-      mid_clear_s1 <= first_s0;
-      mode_s1      <= mode_s0;
-      target_s1    <= scnt_s0 + CORR_OFFSET;
-      i_s1         <= i_s0;
-      q_s1         <= q_s0;
-      tloop_s1     <= tloop_s0;
-      tpull_s1     <= tpull_s0;
-      lock_on_s1   <= ctx_tlock[PZL_LOCK_ON_LSB+:PZL_TED_THR_W];
-      lock_off_s1  <= ctx_tlock[PZL_LOCK_OFF_LSB+:PZL_TED_THR_W];
-      lock_avg_s1  <= ctx_tlock[PZL_LOCK_AVG_LSB+:PZL_TED_AVG_W];
-    end
+  wire clk_s1;
+
+  pzl_clock_gate u_gate_s1 (
+      .clk        (clk),
+      .enable     (symbol_s0),
+      .test_enable(1'b0),
+      .gated_clk  (clk_s1)
+  );
+
+  always @(posedge clk_s1) begin
+    mid_clear_s1 <= first_s0;
+    mode_s1      <= mode_s0;
+    target_s1    <= scnt_s0 + CORR_OFFSET;
+    i_s1         <= i_s0;
+    q_s1         <= q_s0;
+    tloop_s1     <= tloop_s0;
+    tpull_s1     <= tpull_s0;
+    lock_on_s1   <= ctx_tlock[PZL_LOCK_ON_LSB+:PZL_TED_THR_W];
+    lock_off_s1  <= ctx_tlock[PZL_LOCK_OFF_LSB+:PZL_TED_THR_W];
+    lock_avg_s1  <= ctx_tlock[PZL_LOCK_AVG_LSB+:PZL_TED_AVG_W];
   end
 
   // the interpolant that carries itp_first has no mid interpolant before it
@@ -315,19 +329,33 @@ module pzl_ted (
     end
   end
 
-  always @(posedge clk) begin
-    if (symbol_s0 && mode_zero_s0) begin
-      cordic_i_s1 <= i_s0;
-      cordic_q_s1 <= q_s0;
-    end
+  wire cordic_clk_s1;
+
+  pzl_clock_gate u_cordic_gate_s1 (
+      .clk        (clk),
+      .enable     (symbol_s0 && mode_zero_s0),
+      .test_enable(1'b0),
+      .gated_clk  (cordic_clk_s1)
+  );
+
+  always @(posedge cordic_clk_s1) begin
+    cordic_i_s1 <= i_s0;
+    cordic_q_s1 <= q_s0;
   end
 
-  always @(posedge clk) begin
-    if (symbol_s0 && mode_minus1_s0) begin
-      recip_i_s1   <= i_s0;
-      recip_q_s1   <= q_s0;
-      recip_rho_s1 <= ctx_rho_min[PZL_TED_RHO_W-1:0];
-    end
+  wire recip_clk_s1;
+
+  pzl_clock_gate u_recip_gate_s1 (
+      .clk        (clk),
+      .enable     (symbol_s0 && mode_minus1_s0),
+      .test_enable(1'b0),
+      .gated_clk  (recip_clk_s1)
+  );
+
+  always @(posedge recip_clk_s1) begin
+    recip_i_s1   <= i_s0;
+    recip_q_s1   <= q_s0;
+    recip_rho_s1 <= ctx_rho_min[PZL_TED_RHO_W-1:0];
   end
 
   // mu = 0
@@ -387,12 +415,18 @@ module pzl_ted (
 
   generate
     for (stage = 0; stage < PZL_TED_NORM_LAT; stage = stage + 1) begin : g_direct
+      wire               stage_clk;
       reg [SAMPLE_W-1:0] sample_q;
 
-      always @(posedge clk) begin
-        if (direct_load[stage]) begin
-          sample_q <= direct_pipe[stage*SAMPLE_W+:SAMPLE_W];
-        end
+      pzl_clock_gate u_stage_gate (
+          .clk        (clk),
+          .enable     (direct_load[stage]),
+          .test_enable(1'b0),
+          .gated_clk  (stage_clk)
+      );
+
+      always @(posedge stage_clk) begin
+        sample_q <= direct_pipe[stage*SAMPLE_W+:SAMPLE_W];
       end
 
       assign direct_pipe[(stage+1)*SAMPLE_W+:SAMPLE_W] = sample_q;
@@ -403,7 +437,7 @@ module pzl_ted (
 
   // side data through the normalizer slot
   reg [PZL_TED_NORM_STAGES-1:0] norm_valid;
-  reg [NORM_W-1:0] norm_data[0:PZL_TED_NORM_STAGES-1];
+  wire [NORM_W-1:0] norm_data[0:PZL_TED_NORM_STAGES-1];
 
   wire [NORM_W-1:0] norm_data_s1 = {
     start_s1, slot_s1, mode_s1, mid_i_s1, mid_q_s1, tloop_s1, tpull_s1, target_s1
@@ -417,19 +451,33 @@ module pzl_ted (
     end
   end
 
-  always @(posedge clk) begin
-    if (valid_s1) begin
-      norm_data[0] <= norm_data_s1;
-    end
-  end
+  wire [PZL_TED_NORM_STAGES-1:0] norm_load = {norm_valid[PZL_TED_NORM_STAGES-2:0], valid_s1};
 
+  // one gate per stage, opened by the token that enters it
   generate
-    for (stage = 1; stage < PZL_TED_NORM_STAGES; stage = stage + 1) begin : g_norm
-      always @(posedge clk) begin
-        if (norm_valid[stage-1]) begin
-          norm_data[stage] <= norm_data[stage-1];
-        end
+    for (stage = 0; stage < PZL_TED_NORM_STAGES; stage = stage + 1) begin : g_norm
+      wire              stage_clk;
+      wire [NORM_W-1:0] data_in;
+      reg  [NORM_W-1:0] data_q;
+
+      if (stage == 0) begin : g_entry
+        assign data_in = norm_data_s1;
+      end else begin : g_chain
+        assign data_in = norm_data[stage-1];
       end
+
+      pzl_clock_gate u_stage_gate (
+          .clk        (clk),
+          .enable     (norm_load[stage]),
+          .test_enable(1'b0),
+          .gated_clk  (stage_clk)
+      );
+
+      always @(posedge stage_clk) begin
+        data_q <= data_in;
+      end
+
+      assign norm_data[stage] = data_q;
     end
   endgenerate
 
@@ -439,15 +487,22 @@ module pzl_ted (
   // normalizer output select
   reg [SAMPLE_W-1:0] norm_s21;
 
-  always @(posedge clk) begin
-    if (valid_s20) begin
-      if (cordic_valid_s20) begin
-        norm_s21 <= {cordic_i_s20, cordic_q_s20};
-      end else if (recip_valid_s20) begin
-        norm_s21 <= {recip_i_s20, recip_q_s20};
-      end else begin
-        norm_s21 <= direct_s20;
-      end
+  wire clk_s21;
+
+  pzl_clock_gate u_gate_s21 (
+      .clk        (clk),
+      .enable     (valid_s20),
+      .test_enable(1'b0),
+      .gated_clk  (clk_s21)
+  );
+
+  always @(posedge clk_s21) begin
+    if (cordic_valid_s20) begin
+      norm_s21 <= {cordic_i_s20, cordic_q_s20};
+    end else if (recip_valid_s20) begin
+      norm_s21 <= {recip_i_s20, recip_q_s20};
+    end else begin
+      norm_s21 <= direct_s20;
     end
   end
 
@@ -510,19 +565,26 @@ module pzl_ted (
     end
   end
 
-  always @(posedge clk) begin
-    if (valid_s21) begin
-      start_s22  <= start_s21;
-      slot_s22   <= slot_s21;
-      mode_s22   <= mode_s21;
-      diff_i_s22 <= start_s21 ? {PZL_TED_DIFF_W{1'b0}} : diff_i_s21;
-      diff_q_s22 <= start_s21 ? {PZL_TED_DIFF_W{1'b0}} : diff_q_s21;
-      mid_i_s22  <= mid_i_s21;
-      mid_q_s22  <= mid_q_s21;
-      tloop_s22  <= tloop_s21;
-      tpull_s22  <= tpull_s21;
-      target_s22 <= target_s21;
-    end
+  wire clk_s22;
+
+  pzl_clock_gate u_gate_s22 (
+      .clk        (clk),
+      .enable     (valid_s21),
+      .test_enable(1'b0),
+      .gated_clk  (clk_s22)
+  );
+
+  always @(posedge clk_s22) begin
+    start_s22  <= start_s21;
+    slot_s22   <= slot_s21;
+    mode_s22   <= mode_s21;
+    diff_i_s22 <= start_s21 ? {PZL_TED_DIFF_W{1'b0}} : diff_i_s21;
+    diff_q_s22 <= start_s21 ? {PZL_TED_DIFF_W{1'b0}} : diff_q_s21;
+    mid_i_s22  <= mid_i_s21;
+    mid_q_s22  <= mid_q_s21;
+    tloop_s22  <= tloop_s21;
+    tpull_s22  <= tpull_s21;
+    target_s22 <= target_s21;
   end
 
   // detector products
@@ -544,17 +606,24 @@ module pzl_ted (
     end
   end
 
-  always @(posedge clk) begin
-    if (valid_s22) begin
-      start_s23  <= start_s22;
-      slot_s23   <= slot_s22;
-      mode_s23   <= mode_s22;
-      prod_i_s23 <= diff_i_s22 * mid_i_s22;
-      prod_q_s23 <= diff_q_s22 * mid_q_s22;
-      tloop_s23  <= tloop_s22;
-      tpull_s23  <= tpull_s22;
-      target_s23 <= target_s22;
-    end
+  wire clk_s23;
+
+  pzl_clock_gate u_gate_s23 (
+      .clk        (clk),
+      .enable     (valid_s22),
+      .test_enable(1'b0),
+      .gated_clk  (clk_s23)
+  );
+
+  always @(posedge clk_s23) begin
+    start_s23  <= start_s22;
+    slot_s23   <= slot_s22;
+    mode_s23   <= mode_s22;
+    prod_i_s23 <= diff_i_s22 * mid_i_s22;
+    prod_q_s23 <= diff_q_s22 * mid_q_s22;
+    tloop_s23  <= tloop_s22;
+    tpull_s23  <= tpull_s22;
+    target_s23 <= target_s22;
   end
 
   // product sum, low part with the rounding half of the mode first
@@ -590,19 +659,26 @@ module pzl_ted (
     end
   end
 
-  always @(posedge clk) begin
-    if (valid_s23) begin
-      start_s24  <= start_s23;
-      slot_s24   <= slot_s23;
-      mode_s24   <= mode_s23;
-      carry_s24  <= low_s23[PZL_TED_U_LOW_W-1:PZL_TED_U_SPLIT];
-      frac_s24   <= low_s23[PZL_TED_U_SPLIT-1:PZL_TED_U_SHIFT_MU1];
-      high_i_s24 <= prod_i_s23[PZL_TED_PROD_W-1:PZL_TED_U_SPLIT];
-      high_q_s24 <= prod_q_s23[PZL_TED_PROD_W-1:PZL_TED_U_SPLIT];
-      tloop_s24  <= tloop_s23;
-      tpull_s24  <= tpull_s23;
-      target_s24 <= target_s23;
-    end
+  wire clk_s24;
+
+  pzl_clock_gate u_gate_s24 (
+      .clk        (clk),
+      .enable     (valid_s23),
+      .test_enable(1'b0),
+      .gated_clk  (clk_s24)
+  );
+
+  always @(posedge clk_s24) begin
+    start_s24  <= start_s23;
+    slot_s24   <= slot_s23;
+    mode_s24   <= mode_s23;
+    carry_s24  <= low_s23[PZL_TED_U_LOW_W-1:PZL_TED_U_SPLIT];
+    frac_s24   <= low_s23[PZL_TED_U_SPLIT-1:PZL_TED_U_SHIFT_MU1];
+    high_i_s24 <= prod_i_s23[PZL_TED_PROD_W-1:PZL_TED_U_SPLIT];
+    high_q_s24 <= prod_q_s23[PZL_TED_PROD_W-1:PZL_TED_U_SPLIT];
+    tloop_s24  <= tloop_s23;
+    tpull_s24  <= tpull_s23;
+    target_s24 <= target_s23;
   end
 
   // high part, shift of the mode and saturation
@@ -641,15 +717,22 @@ module pzl_ted (
     end
   end
 
-  always @(posedge clk) begin
-    if (valid_s24) begin
-      start_s25  <= start_s24;
-      slot_s25   <= slot_s24;
-      u_s25      <= wide_high_s24 ? U_MAX : (wide_low_s24 ? U_MIN : wide_s24[PZL_TED_U_W-1:0]);
-      tloop_s25  <= tloop_s24;
-      tpull_s25  <= tpull_s24;
-      target_s25 <= target_s24;
-    end
+  wire clk_s25;
+
+  pzl_clock_gate u_gate_s25 (
+      .clk        (clk),
+      .enable     (valid_s24),
+      .test_enable(1'b0),
+      .gated_clk  (clk_s25)
+  );
+
+  always @(posedge clk_s25) begin
+    start_s25  <= start_s24;
+    slot_s25   <= slot_s24;
+    u_s25      <= wide_high_s24 ? U_MAX : (wide_low_s24 ? U_MIN : wide_s24[PZL_TED_U_W-1:0]);
+    tloop_s25  <= tloop_s24;
+    tpull_s25  <= tpull_s24;
+    target_s25 <= target_s24;
   end
 
   // loop filter and correction

@@ -65,7 +65,7 @@ module pzl_ted_lock (
 
   // symbol token delay
   reg [TOKEN_STAGES-1:0] token_valid;
-  reg [TOKEN_W-1:0] token_data[0:TOKEN_STAGES-1];
+  wire [TOKEN_W-1:0] token_data[0:TOKEN_STAGES-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -75,19 +75,37 @@ module pzl_ted_lock (
     end
   end
 
-  always @(posedge clk) begin
-    if (valid_s1) begin
-      token_data[0] <= {start_s1, apply_s1, slot_s1, i_s1, q_s1};
-    end
-  end
+  // stage clocks, index k opens for the token that enters stage k + 2
+  wire [TOKEN_STAGES:0] stage_load = {token_valid, valid_s1};
+  wire [TOKEN_STAGES:0] stage_clk;
 
   generate
-    for (stage = 1; stage < TOKEN_STAGES; stage = stage + 1) begin : g_token
-      always @(posedge clk) begin
-        if (token_valid[stage-1]) begin
-          token_data[stage] <= token_data[stage-1];
-        end
+    for (stage = 0; stage <= TOKEN_STAGES; stage = stage + 1) begin : g_stage_gate
+      pzl_clock_gate u_gate (
+          .clk        (clk),
+          .enable     (stage_load[stage]),
+          .test_enable(1'b0),
+          .gated_clk  (stage_clk[stage])
+      );
+    end
+  endgenerate
+
+  generate
+    for (stage = 0; stage < TOKEN_STAGES; stage = stage + 1) begin : g_token
+      wire [TOKEN_W-1:0] data_in;
+      reg  [TOKEN_W-1:0] data_q;
+
+      if (stage == 0) begin : g_entry
+        assign data_in = {start_s1, apply_s1, slot_s1, i_s1, q_s1};
+      end else begin : g_chain
+        assign data_in = token_data[stage-1];
       end
+
+      always @(posedge stage_clk[stage]) begin
+        data_q <= data_in;
+      end
+
+      assign token_data[stage] = data_q;
     end
   endgenerate
 
@@ -112,16 +130,14 @@ module pzl_ted_lock (
   reg [PZL_TED_THR_W-1:0] lock_off_s2;
   reg [PZL_TED_AVG_W-1:0] lock_avg_s2;
 
-  always @(posedge clk) begin
-    if (valid_s1) begin
-      square_i_s2     <= i_s1 * i_s1;
-      square_q_s2     <= q_s1 * q_s1;
-      square_mid_i_s2 <= mid_i_s1 * mid_i_s1;
-      square_mid_q_s2 <= mid_q_s1 * mid_q_s1;
-      lock_on_s2      <= lock_on_s1;
-      lock_off_s2     <= lock_off_s1;
-      lock_avg_s2     <= lock_avg_s1;
-    end
+  always @(posedge stage_clk[0]) begin
+    square_i_s2     <= i_s1 * i_s1;
+    square_q_s2     <= q_s1 * q_s1;
+    square_mid_i_s2 <= mid_i_s1 * mid_i_s1;
+    square_mid_q_s2 <= mid_q_s1 * mid_q_s1;
+    lock_on_s2      <= lock_on_s1;
+    lock_off_s2     <= lock_off_s1;
+    lock_avg_s2     <= lock_avg_s1;
   end
 
   // powers
@@ -136,14 +152,12 @@ module pzl_ted_lock (
   reg [PZL_TED_THR_W-1:0] lock_off_s3;
   reg [PZL_TED_AVG_W-1:0] lock_avg_s3;
 
-  always @(posedge clk) begin
-    if (token_valid[0]) begin
-      power_s3     <= power_s2[PZL_TED_POWER_W-1:PZL_TED_POWER_SHIFT];
-      power_mid_s3 <= power_mid_s2[PZL_TED_POWER_W-1:PZL_TED_POWER_SHIFT];
-      lock_on_s3   <= lock_on_s2;
-      lock_off_s3  <= lock_off_s2;
-      lock_avg_s3  <= lock_avg_s2;
-    end
+  always @(posedge stage_clk[1]) begin
+    power_s3     <= power_s2[PZL_TED_POWER_W-1:PZL_TED_POWER_SHIFT];
+    power_mid_s3 <= power_mid_s2[PZL_TED_POWER_W-1:PZL_TED_POWER_SHIFT];
+    lock_on_s3   <= lock_on_s2;
+    lock_off_s3  <= lock_off_s2;
+    lock_avg_s3  <= lock_avg_s2;
   end
 
   // detector inputs
@@ -153,14 +167,12 @@ module pzl_ted_lock (
   reg [PZL_TED_THR_W-1:0] lock_off_s4;
   reg [PZL_TED_AVG_W-1:0] lock_avg_s4;
 
-  always @(posedge clk) begin
-    if (valid_s3) begin
-      vp_s4       <= power_s3;
-      vd_s4       <= {1'b0, power_s3} - {1'b0, power_mid_s3};
-      lock_on_s4  <= lock_on_s3;
-      lock_off_s4 <= lock_off_s3;
-      lock_avg_s4 <= lock_avg_s3;
-    end
+  always @(posedge stage_clk[2]) begin
+    vp_s4       <= power_s3;
+    vd_s4       <= {1'b0, power_s3} - {1'b0, power_mid_s3};
+    lock_on_s4  <= lock_on_s3;
+    lock_off_s4 <= lock_off_s3;
+    lock_avg_s4 <= lock_avg_s3;
   end
 
   // accumulators, read at s3 and written at s7
@@ -199,19 +211,17 @@ module pzl_ted_lock (
   reg [PZL_TED_THR_W-1:0] lock_off_s5;
   reg [PZL_TED_AVG_W-1:0] lock_avg_s5;
 
-  always @(posedge clk) begin
-    if (token_valid[2]) begin
-      sp_s5       <= sp_s4;
-      sd_s5       <= sd_s4;
-      sp_leak_s5  <= sp_s4 >> lock_avg_s4;
-      sd_leak_s5  <= sd_s4 >>> lock_avg_s4;
-      age_s5      <= (age_s4 == AGE_MAX) ? AGE_MAX : age_s4 + 1'b1;
-      vp_s5       <= vp_s4;
-      vd_s5       <= vd_s4;
-      lock_on_s5  <= lock_on_s4;
-      lock_off_s5 <= lock_off_s4;
-      lock_avg_s5 <= lock_avg_s4;
-    end
+  always @(posedge stage_clk[3]) begin
+    sp_s5       <= sp_s4;
+    sd_s5       <= sd_s4;
+    sp_leak_s5  <= sp_s4 >> lock_avg_s4;
+    sd_leak_s5  <= sd_s4 >>> lock_avg_s4;
+    age_s5      <= (age_s4 == AGE_MAX) ? AGE_MAX : age_s4 + 1'b1;
+    vp_s5       <= vp_s4;
+    vd_s5       <= vd_s4;
+    lock_on_s5  <= lock_on_s4;
+    lock_off_s5 <= lock_off_s4;
+    lock_avg_s5 <= lock_avg_s4;
   end
 
   // leak
@@ -224,17 +234,15 @@ module pzl_ted_lock (
   reg [PZL_TED_THR_W-1:0] lock_off_s6;
   reg [PZL_TED_AVG_W-1:0] lock_avg_s6;
 
-  always @(posedge clk) begin
-    if (token_valid[3]) begin
-      sp_kept_s6  <= sp_s5 - sp_leak_s5;
-      sd_kept_s6  <= sd_s5 - sd_leak_s5;
-      age_s6      <= age_s5;
-      vp_s6       <= vp_s5;
-      vd_s6       <= vd_s5;
-      lock_on_s6  <= lock_on_s5;
-      lock_off_s6 <= lock_off_s5;
-      lock_avg_s6 <= lock_avg_s5;
-    end
+  always @(posedge stage_clk[4]) begin
+    sp_kept_s6  <= sp_s5 - sp_leak_s5;
+    sd_kept_s6  <= sd_s5 - sd_leak_s5;
+    age_s6      <= age_s5;
+    vp_s6       <= vp_s5;
+    vd_s6       <= vd_s5;
+    lock_on_s6  <= lock_on_s5;
+    lock_off_s6 <= lock_off_s5;
+    lock_avg_s6 <= lock_avg_s5;
   end
 
   // new sample
@@ -245,15 +253,13 @@ module pzl_ted_lock (
   reg [PZL_TED_THR_W-1:0] lock_off_s7;
   reg [PZL_TED_AVG_W-1:0] lock_avg_s7;
 
-  always @(posedge clk) begin
-    if (token_valid[4]) begin
-      sp_s7       <= sp_kept_s6 + {{(PZL_TED_SP_W - PZL_TED_VP_W) {1'b0}}, vp_s6};
-      sd_s7       <= sd_kept_s6 + {{(PZL_TED_SD_W - PZL_TED_VD_W) {vd_s6[PZL_TED_VD_W-1]}}, vd_s6};
-      age_s7      <= age_s6;
-      lock_on_s7  <= lock_on_s6;
-      lock_off_s7 <= lock_off_s6;
-      lock_avg_s7 <= lock_avg_s6;
-    end
+  always @(posedge stage_clk[5]) begin
+    sp_s7       <= sp_kept_s6 + {{(PZL_TED_SP_W - PZL_TED_VP_W) {1'b0}}, vp_s6};
+    sd_s7       <= sd_kept_s6 + {{(PZL_TED_SD_W - PZL_TED_VD_W) {vd_s6[PZL_TED_VD_W-1]}}, vd_s6};
+    age_s7      <= age_s6;
+    lock_on_s7  <= lock_on_s6;
+    lock_off_s7 <= lock_off_s6;
+    lock_avg_s7 <= lock_avg_s6;
   end
 
   assign word_write_s7 = {sp_s7, sd_s7, age_s7};
@@ -275,14 +281,12 @@ module pzl_ted_lock (
   reg warm_s8;
   reg powered_s8;
 
-  always @(posedge clk) begin
-    if (valid_s7) begin
-      on_prod_s8  <= sp_s7 * lock_on_s7;
-      off_prod_s8 <= sp_s7 * lock_off_s7;
-      sd_s8       <= sd_s7;
-      warm_s8     <= age_s7 >= warm_age_s7;
-      powered_s8  <= sp_above_floor_s7 != {PZL_TED_SP_W{1'b0}};
-    end
+  always @(posedge stage_clk[6]) begin
+    on_prod_s8  <= sp_s7 * lock_on_s7;
+    off_prod_s8 <= sp_s7 * lock_off_s7;
+    sd_s8       <= sd_s7;
+    warm_s8     <= age_s7 >= warm_age_s7;
+    powered_s8  <= sp_above_floor_s7 != {PZL_TED_SP_W{1'b0}};
   end
 
   // ceiling of the scaled thresholds
@@ -297,14 +301,12 @@ module pzl_ted_lock (
   reg warm_s9;
   reg powered_s9;
 
-  always @(posedge clk) begin
-    if (token_valid[6]) begin
-      on_ceil_s9  <= on_top_s8 + on_up_s8;
-      off_ceil_s9 <= off_top_s8 + off_up_s8;
-      sd_s9       <= sd_s8;
-      warm_s9     <= warm_s8;
-      powered_s9  <= powered_s8;
-    end
+  always @(posedge stage_clk[7]) begin
+    on_ceil_s9  <= on_top_s8 + on_up_s8;
+    off_ceil_s9 <= off_top_s8 + off_up_s8;
+    sd_s9       <= sd_s8;
+    warm_s9     <= warm_s8;
+    powered_s9  <= powered_s8;
   end
 
   // comparisons
@@ -315,11 +317,9 @@ module pzl_ted_lock (
   reg rise_s10;
   reg fall_s10;
 
-  always @(posedge clk) begin
-    if (token_valid[7]) begin
-      rise_s10 <= warm_s9 & powered_s9 & (sd_wide_s9 >= on_wide_s9);
-      fall_s10 <= !powered_s9 | (sd_wide_s9 < off_wide_s9);
-    end
+  always @(posedge stage_clk[8]) begin
+    rise_s10 <= warm_s9 & powered_s9 & (sd_wide_s9 >= on_wide_s9);
+    fall_s10 <= !powered_s9 | (sd_wide_s9 < off_wide_s9);
   end
 
   // lock state
@@ -360,11 +360,9 @@ module pzl_ted_lock (
     end
   end
 
-  always @(posedge clk) begin
-    if (valid_s10) begin
-      i_s11 <= token_s10[2*PZL_DATA_W-1:PZL_DATA_W];
-      q_s11 <= token_s10[PZL_DATA_W-1:0];
-    end
+  always @(posedge stage_clk[9]) begin
+    i_s11 <= token_s10[2*PZL_DATA_W-1:PZL_DATA_W];
+    q_s11 <= token_s10[PZL_DATA_W-1:0];
   end
 
   assign ted_valid = valid_s11;

@@ -77,17 +77,24 @@ module pzl_ted_loop (
     end
   end
 
-  always @(posedge clk) begin
-    if (valid_s25) begin
-      start_s26     <= start_s25;
-      slot_s26      <= slot_s25;
-      prop_prod_s26 <= u_wide_s25 * kp_wide_s25;
-      inc_prod_s26  <= u_wide_s25 * ki_wide_s25;
-      kp_shift_s26  <= kp_shift_s25;
-      ki_shift_s26  <= ki_shift_s25;
-      tpull_s26     <= tpull_s25;
-      target_s26    <= target_s25;
-    end
+  wire clk_s26;
+
+  pzl_clock_gate u_gate_s26 (
+      .clk        (clk),
+      .enable     (valid_s25),
+      .test_enable(1'b0),
+      .gated_clk  (clk_s26)
+  );
+
+  always @(posedge clk_s26) begin
+    start_s26     <= start_s25;
+    slot_s26      <= slot_s25;
+    prop_prod_s26 <= u_wide_s25 * kp_wide_s25;
+    inc_prod_s26  <= u_wide_s25 * ki_wide_s25;
+    kp_shift_s26  <= kp_shift_s25;
+    ki_shift_s26  <= ki_shift_s25;
+    tpull_s26     <= tpull_s25;
+    target_s26    <= target_s25;
   end
 
   // gain shifts, the increment keeps one more bit for rounding
@@ -120,16 +127,23 @@ module pzl_ted_loop (
     end
   end
 
-  always @(posedge clk) begin
-    if (valid_s26) begin
-      start_s27     <= start_s26;
-      slot_s27      <= slot_s26;
-      prop_s27      <= prop_high_s26 ? CORR_MAX : (prop_low_s26 ? CORR_MIN : prop_floor_s26[PZL_TED_CORR_W-1:0]);
-      inc_floor_s27 <= inc_high_s26 ? CORR_MAX : (inc_low_s26 ? CORR_MIN : inc_floor_s26[PZL_TED_CORR_W-1:0]);
-      inc_half_s27  <= inc_half_s26;
-      tpull_s27     <= tpull_s26;
-      target_s27    <= target_s26;
-    end
+  wire clk_s27;
+
+  pzl_clock_gate u_gate_s27 (
+      .clk        (clk),
+      .enable     (valid_s26),
+      .test_enable(1'b0),
+      .gated_clk  (clk_s27)
+  );
+
+  always @(posedge clk_s27) begin
+    start_s27     <= start_s26;
+    slot_s27      <= slot_s26;
+    prop_s27      <= prop_high_s26 ? CORR_MAX : (prop_low_s26 ? CORR_MIN : prop_floor_s26[PZL_TED_CORR_W-1:0]);
+    inc_floor_s27 <= inc_high_s26 ? CORR_MAX : (inc_low_s26 ? CORR_MIN : inc_floor_s26[PZL_TED_CORR_W-1:0]);
+    inc_half_s27  <= inc_half_s26;
+    tpull_s27     <= tpull_s26;
+    target_s27    <= target_s26;
   end
 
   // increment rounding
@@ -157,16 +171,23 @@ module pzl_ted_loop (
     end
   end
 
-  always @(posedge clk) begin
-    if (valid_s27) begin
-      start_s28     <= start_s27;
-      slot_s28      <= slot_s27;
-      prop_s28      <= prop_s27;
-      inc_s28       <= inc_high_s27 ? INC_MAX : (inc_low_s27 ? INC_MIN : inc_sum_s27[PZL_TED_INC_W-1:0]);
-      limit_s28     <= limit_s27;
-      limit_neg_s28 <= -limit_s27;
-      target_s28    <= target_s27;
-    end
+  wire clk_s28;
+
+  pzl_clock_gate u_gate_s28 (
+      .clk        (clk),
+      .enable     (valid_s27),
+      .test_enable(1'b0),
+      .gated_clk  (clk_s28)
+  );
+
+  always @(posedge clk_s28) begin
+    start_s28     <= start_s27;
+    slot_s28      <= slot_s27;
+    prop_s28      <= prop_s27;
+    inc_s28       <= inc_high_s27 ? INC_MAX : (inc_low_s27 ? INC_MIN : inc_sum_s27[PZL_TED_INC_W-1:0]);
+    limit_s28     <= limit_s27;
+    limit_neg_s28 <= -limit_s27;
+    target_s28    <= target_s27;
   end
 
   // integrator, read at s27 and written at s30
@@ -219,14 +240,21 @@ module pzl_ted_loop (
     end
   end
 
-  always @(posedge clk) begin
-    if (valid_s28) begin
-      corr_s29      <= corr_high_s28 ? CORR_MAX : (corr_low_s28 ? CORR_MIN : corr_sum_s28[PZL_TED_CORR_W-1:0]);
-      target_s29    <= target_s28;
-      integ_sum_s29 <= integ_sum_s28;
-      limit_s29     <= limit_s28;
-      limit_neg_s29 <= limit_neg_s28;
-    end
+  wire clk_s29;
+
+  pzl_clock_gate u_gate_s29 (
+      .clk        (clk),
+      .enable     (valid_s28),
+      .test_enable(1'b0),
+      .gated_clk  (clk_s29)
+  );
+
+  always @(posedge clk_s29) begin
+    corr_s29      <= corr_high_s28 ? CORR_MAX : (corr_low_s28 ? CORR_MIN : corr_sum_s28[PZL_TED_CORR_W-1:0]);
+    target_s29    <= target_s28;
+    integ_sum_s29 <= integ_sum_s28;
+    limit_s29     <= limit_s28;
+    limit_neg_s29 <= limit_neg_s28;
   end
 
   assign ted_corr_valid  = valid_s29;
@@ -258,14 +286,21 @@ module pzl_ted_loop (
     end
   end
 
-  always @(posedge clk) begin
-    if (valid_s29) begin
-      integ_over_s30  <= integ_sum_s29 > limit_wide_s29;
-      integ_under_s30 <= integ_sum_s29 < limit_neg_wide_s29;
-      integ_sum_s30   <= integ_sum_s29[PZL_TED_INTEG_W-1:0];
-      limit_s30       <= limit_s29;
-      limit_neg_s30   <= limit_neg_s29;
-    end
+  wire clk_s30;
+
+  pzl_clock_gate u_gate_s30 (
+      .clk        (clk),
+      .enable     (valid_s29),
+      .test_enable(1'b0),
+      .gated_clk  (clk_s30)
+  );
+
+  always @(posedge clk_s30) begin
+    integ_over_s30  <= integ_sum_s29 > limit_wide_s29;
+    integ_under_s30 <= integ_sum_s29 < limit_neg_wide_s29;
+    integ_sum_s30   <= integ_sum_s29[PZL_TED_INTEG_W-1:0];
+    limit_s30       <= limit_s29;
+    limit_neg_s30   <= limit_neg_s29;
   end
 
   assign integ_next_s30 = integ_over_s30 ? limit_s30 : (integ_under_s30 ? limit_neg_s30 : integ_sum_s30);

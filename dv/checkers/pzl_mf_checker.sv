@@ -104,6 +104,22 @@ module pzl_mf_checker #(
 
 endmodule
 
+module pzl_mf_rail_gate_checker #(
+    parameter STAGES = 1
+) (
+    input wire              clk,
+    input wire              rst_n,
+    input wire [STAGES-1:0] token,
+    input wire [STAGES-1:0] gate_enable
+);
+
+  // the unit test builds without the shared checkers, so the rail keeps its own copy
+  pzl_mf_stage_gate_open :
+  assert property (@(posedge clk) disable iff (!rst_n) (token & ~gate_enable) == {STAGES{1'b0}})
+  else $error("pzl_mf_rail: token %b entered stages with closed gates %b", token, gate_enable);
+
+endmodule
+
 bind pzl_mf pzl_mf_checker #(
     .NUM_CARRIERS(NUM_CARRIERS)
 ) u_pzl_mf_checker (
@@ -131,4 +147,13 @@ bind pzl_mf pzl_mf_checker #(
     .rail_q_rd_addr   (u_rail_q.u_history.rd_addr),
     .rail_q_wr_en     (u_rail_q.u_history.wr_en),
     .rail_q_wr_addr   (u_rail_q.u_history.wr_addr)
+);
+
+bind pzl_mf_rail pzl_mf_rail_gate_checker #(
+    .STAGES(LAST_STAGE + 1)
+) u_pzl_mf_rail_gates (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .token      ({mf_valid_q, mf_valid_s0}),
+    .gate_enable(mf_stage_load)
 );

@@ -98,6 +98,22 @@ module pzl_reset_sync_checker (
 
 endmodule
 
+module pzl_gated_stage_checker #(
+    parameter STAGES = 1
+) (
+    input wire              clk,
+    input wire              rst_n,
+    input wire [STAGES-1:0] token,
+    input wire [STAGES-1:0] gate_enable
+);
+
+  // a token entering a stage whose clock gate is closed would be lost
+  pzl_gated_stage_open :
+  assert property (@(posedge clk) disable iff (!rst_n) (token & ~gate_enable) == {STAGES{1'b0}})
+  else $error("pzl_gated_stage: token %b entered stages with closed gates %b", token, gate_enable);
+
+endmodule
+
 bind pzl_ram_1r1w pzl_ram_1r1w_checker #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH)

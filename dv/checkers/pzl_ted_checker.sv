@@ -305,3 +305,30 @@ bind pzl_ted pzl_ted_norm_checker #(
     .valid_s21       (valid_s21),
     .mode_s21        (mode_s21)
 );
+
+bind pzl_ted pzl_gated_stage_checker #(
+    .STAGES(PZL_TED_NORM_STAGES)
+) u_pzl_ted_norm_gates (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .token      ({norm_valid[PZL_TED_NORM_STAGES-2:0], valid_s1}),
+    .gate_enable(norm_load)
+);
+
+bind pzl_ted pzl_gated_stage_checker #(
+    .STAGES(PZL_TED_NORM_LAT)
+) u_pzl_ted_direct_gates (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .token      ({direct_valid, direct_valid_s1}),
+    .gate_enable(direct_load)
+);
+
+bind pzl_ted_lock pzl_gated_stage_checker #(
+    .STAGES(TOKEN_STAGES + 1)
+) u_pzl_ted_lock_gates (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .token      ({token_valid, valid_s1}),
+    .gate_enable(stage_load)
+);

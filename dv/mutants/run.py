@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import os
 import shutil
 import subprocess
 import sys
@@ -12,6 +13,8 @@ TABLE = ROOT / "dv/mutants/mutants.tsv"
 OUT = ROOT / "build/mutants"
 COLUMNS = ("id", "unit", "file", "line", "old", "new", "test", "status", "class", "operator")
 BUILD_FAILURES = ("Exiting due to", "syntax error", "cc1plus: error", ": error: ")
+PROOFS = ROOT / "dv/mutants/eqy"
+MAX_WAIVERS = 2
 
 
 def read_table():
@@ -61,12 +64,7 @@ def baseline(test, timeout):
     return code, seconds
 
 
-def run_mutant(row, limits):
-    folder = OUT / row["id"]
-    tree = folder / "tree"
-    copy_tree(tree)
-
-    # apply the one-line fault to the copy
+def apply_mutant(row, tree):
     target = tree / row["file"]
     lines = target.read_text().split("\n") if target.is_file() else []
     number = int(row["line"])
@@ -78,15 +76,47 @@ def run_mutant(row, limits):
                 if line.strip() == row["old"]:
                     matches.append((candidate, index + 1))
         if len(matches) != 1:
-            shutil.rmtree(tree)
-            return "line gone", 0.0
+            return None
         target, number = matches[0]
         lines = target.read_text().split("\n")
         row["file"] = str(target.relative_to(tree))
         row["line"] = str(number)
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
-    target.write_text("\n".join(lines))
+    return target, "\n".join(lines)
+
+
+# the gold side is the product rtl, the gate side the mutated file written next to the proof's work folder
+def prove(row, timeout):
+    config = PROOFS / f"{row['id']}.eqy"
+    folder = OUT / "eqy" / row["id"]
+    folder.mkdir(parents=True, exist_ok=True)
+    mutated = apply_mutant(row, ROOT)
+    if mutated is None:
+        return False
+    (folder / Path(row["file"]).name).write_text(mutated[1])
+    with open(folder / "eqy.log", "w") as stream:
+        try:
+            process = subprocess.run(
+                ["eqy", "-f", "-j", "2", "-d", str((folder / "work").relative_to(ROOT)), str(config.relative_to(ROOT))],
+                cwd=ROOT, stdout=stream, stderr=subprocess.STDOUT, timeout=timeout,
+                env={**os.environ, "TMPDIR": "/tmp"},
+            )
+        except subprocess.TimeoutExpired:
+            return False
+    return process.returncode == 0 and (folder / "work" / "PASS").exists()
+
+
+def run_mutant(row, limits, proof_timeout):
+    folder = OUT / row["id"]
+    tree = folder / "tree"
+    copy_tree(tree)
+
+    mutated = apply_mutant(row, tree)
+    if mutated is None:
+        shutil.rmtree(tree)
+        return "line gone", 0.0
+    mutated[0].write_text(mutated[1])
 
     code, seconds = run_test(tree, row["test"], folder / "test.log", limits[row["test"]])
     log = (folder / "test.log").read_text(errors="replace")
@@ -99,7 +129,22 @@ def run_mutant(row, limits):
     else:
         status = "killed"
     shutil.rmtree(tree)
+
+    # a survivor passes only with a written waiver or a proof that still holds
+    if status == "survived" and row["status"].startswith("waived"):
+        status = row["status"]
+    elif status == "survived" and (PROOFS / f"{row['id']}.eqy").exists():
+        start = time.monotonic()
+        if prove(row, proof_timeout):
+            status = f"equivalent, proved by eqy with dv/mutants/eqy/{row['id']}.eqy"
+        else:
+            status = "survived, eqy proof failed or timed out"
+        seconds += time.monotonic() - start
     return status, seconds
+
+
+def accepted(status):
+    return status == "killed" or status.startswith("equivalent") or status.startswith("waived")
 
 
 def main():
@@ -108,10 +153,14 @@ def main():
     parser.add_argument("--tests", default="", help="comma separated tests to run, all when empty")
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds for a baseline run")
+    parser.add_argument("--proof-timeout", type=int, default=600, help="wall-clock seconds for an eqy proof")
     parser.add_argument("--update-table", action="store_true", help="write the status column of the table")
     args = parser.parse_args()
 
     header, rows = read_table()
+    waived = [row["id"] for row in rows if row["status"].startswith("waived")]
+    if len(waived) > MAX_WAIVERS:
+        sys.exit(f"{len(waived)} waived rows ({' '.join(waived)}), at most {MAX_WAIVERS} are allowed")
     selected = [row for row in rows if not args.ids or row["id"] in args.ids]
     if args.tests:
         selected = [row for row in selected if row["test"] in args.tests.split(",")]
@@ -121,8 +170,10 @@ def main():
 
     # the unmutated tree must pass a test before its mutants mean anything
     limits, broken = {}, {}
-    for test in sorted({row["test"] for row in selected}):
-        code, seconds = baseline(test, args.timeout)
+    tests = sorted({row["test"] for row in selected})
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        baselines = list(pool.map(lambda test: baseline(test, args.timeout), tests))
+    for test, (code, seconds) in zip(tests, baselines):
         print(f"baseline {test}: {'pass' if code == 0 else 'fail'} in {seconds:.0f} s", flush=True)
         if code == 0:
             limits[test] = max(300, int(3 * seconds))
@@ -135,7 +186,7 @@ def main():
         if row["test"] in broken:
             results[row["id"]] = (f"not run, {row['test']} fails unmutated", 0.0)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome in zip(runnable, pool.map(lambda row: run_mutant(row, limits), runnable)):
+        for row, outcome in zip(runnable, pool.map(lambda row: run_mutant(row, limits, args.proof_timeout), runnable)):
             results[row["id"]] = outcome
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['test']}: {outcome[0]}", flush=True)
 
@@ -156,10 +207,16 @@ def main():
         key = status.split(",")[0]
         counts[key] = counts.get(key, 0) + 1
     print("mutants: " + ", ".join(f"{count} {status}" for status, count in sorted(counts.items())))
-    for row in selected:
-        if results[row["id"]][0] == "survived":
-            print(f"survivor {row['id']}: {row['file']}:{row['line']} {row['old']} -> {row['new']}")
-    return 0 if counts.get("killed", 0) == len(selected) else 1
+
+    # survivors, rows that do not build, lost lines, time-outs and broken baselines all fail the run
+    failed = [row for row in selected if not accepted(results[row["id"]][0])]
+    for row in failed:
+        print(f"FAIL {row['id']} {results[row['id']][0]}: {row['file']}:{row['line']} {row['old']} -> {row['new']}")
+    if failed:
+        print(f"FAIL: mutants, {len(failed)} of {len(selected)} rows neither killed, proved nor waived")
+        return 1
+    print(f"PASS: mutants, {len(selected)} rows")
+    return 0
 
 
 if __name__ == "__main__":

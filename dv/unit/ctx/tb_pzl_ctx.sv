@@ -1184,6 +1184,106 @@ module tb_pzl_ctx;
     expect_equal("RING effect from t + 1", cycle, last_cycle + 1);
   endtask
 
+  // register aliasing
+  logic [15:0] alias_address [$];
+  logic [31:0] alias_mask [$];
+  logic [31:0] alias_value [$];
+  string       alias_name [$];
+
+  task automatic add_alias_register(string name, logic [15:0] address, logic [31:0] mask);
+    alias_name.push_back(name);
+    alias_address.push_back(address);
+    alias_mask.push_back(mask);
+    alias_value.push_back(32'h0);
+  endtask
+
+  // writable registers and their field masks
+  task automatic build_alias_list();
+    add_alias_register("AGC", PZL_REG_AGC, 32'h001F_1FFF);
+    add_alias_register("LLR_SCALE", PZL_REG_LLR_SCALE, 32'h0000_FFFF);
+    add_alias_register("TLOCK", PZL_REG_TLOCK, 32'h000F_FFFF);
+    add_alias_register("CLOCK", PZL_REG_CLOCK, 32'h000F_FFFF);
+    add_alias_register("RHO_MIN", PZL_REG_RHO_MIN, 32'h0000_FFFF);
+    add_alias_register("EST", PZL_REG_EST, 32'h00FF_FFFF);
+    add_alias_register("IRQ_ENABLE", PZL_REG_IRQ_ENABLE, 32'h0000_001F);
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      add_alias_register($sformatf("CFG %0d", c), carrier_address(c, PZL_CREG_CFG), 32'h0000_00FF);
+      add_alias_register($sformatf("STEP %0d", c), carrier_address(c, PZL_CREG_STEP), 32'hFFFF_FFFF);
+      add_alias_register($sformatf("TLOOP %0d", c), carrier_address(c, PZL_CREG_TLOOP), 32'h1FFF_1FFF);
+      add_alias_register($sformatf("TPULL %0d", c), carrier_address(c, PZL_CREG_TPULL), 32'h00FF_FFFF);
+      add_alias_register($sformatf("CLOOP %0d", c), carrier_address(c, PZL_CREG_CLOOP), 32'h1FFF_1FFF);
+      add_alias_register($sformatf("CACQ %0d", c), carrier_address(c, PZL_CREG_CACQ), 32'h00FF_1FFF);
+      add_alias_register($sformatf("RING %0d", c), carrier_address(c, PZL_CREG_RING), 32'h0000_07FF);
+    end
+  endtask
+
+  // a pattern whose fields differ from the value the register holds
+  function automatic logic [31:0] alias_pattern(int index);
+    logic [31:0] pattern;
+    pattern = $urandom();
+    if ((pattern & alias_mask[index]) == alias_value[index]) pattern = pattern ^ 32'h1;
+    return pattern;
+  endfunction
+
+  task automatic write_alias_register(int index, logic [31:0] pattern);
+    expect_write_ok({alias_name[index], " write"}, alias_address[index], pattern);
+    alias_value[index] = pattern & alias_mask[index];
+  endtask
+
+  task automatic check_alias_outputs(string what);
+    expect_equal({what, ": ctx_agc"}, ctx_agc, alias_value[0]);
+    expect_equal({what, ": ctx_llr_scale"}, ctx_llr_scale, alias_value[1]);
+    expect_equal({what, ": ctx_tlock"}, ctx_tlock, alias_value[2]);
+    expect_equal({what, ": ctx_clock"}, ctx_clock, alias_value[3]);
+    expect_equal({what, ": ctx_rho_min"}, ctx_rho_min, alias_value[4]);
+    expect_equal({what, ": ctx_est"}, ctx_est, alias_value[5]);
+    for (int c = 0; c < NUM_CARRIERS; c++) begin
+      int base;
+      base = 7 + 7 * c;
+      expect_equal({what, ": ctx_shadow_cfg"}, ctx_shadow_cfg[32*c +: 32], alias_value[base]);
+      expect_equal({what, ": ctx_shadow_step"}, ctx_shadow_step[32*c +: 32], alias_value[base+1]);
+      expect_equal({what, ": ctx_shadow_tloop"}, ctx_shadow_tloop[32*c +: 32], alias_value[base+2]);
+      expect_equal({what, ": ctx_shadow_tpull"}, ctx_shadow_tpull[24*c +: 24], alias_value[base+3]);
+      expect_equal({what, ": ctx_shadow_cloop"}, ctx_shadow_cloop[32*c +: 32], alias_value[base+4]);
+      expect_equal({what, ": ctx_shadow_cacq"}, ctx_shadow_cacq[32*c +: 32], alias_value[base+5]);
+      expect_equal({what, ": ctx_shadow_ring"}, ctx_shadow_ring[11*c +: 11], alias_value[base+6]);
+    end
+  endtask
+
+  task automatic check_alias_readback(string what);
+    foreach (alias_address[index]) begin
+      expect_read({what, ": ", alias_name[index]}, alias_address[index], alias_value[index]);
+    end
+    expect_read({what, ": COMMIT"}, PZL_REG_COMMIT, 0);
+    expect_read({what, ": CTRL"}, PZL_REG_CTRL, 0);
+  endtask
+
+  task automatic test_register_aliasing();
+    int errors_before;
+    build_alias_list();
+    expect_equal("no commit pending before the aliasing test", ctx_pending, 0);
+
+    // known pattern in every register
+    foreach (alias_address[index]) begin
+      write_alias_register(index, alias_pattern(index));
+    end
+    check_alias_outputs("all written");
+    check_alias_readback("all written");
+
+    // one register at a time, every register checked after each write
+    errors_before = errors;
+    foreach (alias_address[index]) begin
+      string what;
+      what = $sformatf("after %s", alias_name[index]);
+      write_alias_register(index, alias_pattern(index));
+      check_alias_outputs(what);
+      check_alias_readback(what);
+    end
+    $display("unit-ctx N=%0d: %0d registers checked for aliasing, %0d errors", NUM_CARRIERS,
+             alias_address.size(), errors - errors_before);
+    expect_write_ok("IRQ_ENABLE clear", PZL_REG_IRQ_ENABLE, 32'h0);
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -1211,6 +1311,7 @@ module tb_pzl_ctx;
     test_fifo_random();
     test_sequence_wrap();
     test_ring();
+    test_register_aliasing();
 
     wait_cycles(5);
     if (errors != 0 || checks == 0) begin

@@ -176,6 +176,12 @@ module pzl_mf_unit_tb;
       read_active <= 1'b1;
       tick();
     end
+    for (int index = 0; index < 32; index++) begin
+      ctx_coef_rd_set <= 3'd6;
+      ctx_coef_rd_index <= index[4:0];
+      read_active <= 1'b1;
+      tick();
+    end
     read_active <= 1'b0;
 
     // enable every carrier by direct apply
@@ -278,6 +284,19 @@ module pzl_mf_unit_tb;
     ctx_direct_apply <= '0;
     ctx_coef_wr_valid <= 1'b0;
     repeat (MF_LAT + 4) tick();
+
+    // final table, unused words included
+    for (int set = 0; set < PZL_NUM_SETS; set++) begin
+      for (int index = 0; index < 32; index++) begin
+        ctx_coef_rd_set <= set[PZL_SET_W-1:0];
+        ctx_coef_rd_index <= index[4:0];
+        read_active <= 1'b1;
+        tick();
+      end
+    end
+    read_active <= 1'b0;
+    tick();
+
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       $fdisplay(log_file, "S %0d %0d", c, mf_active_set[c*PZL_SET_W+:PZL_SET_W]);
     end

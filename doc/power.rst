@@ -1,0 +1,159 @@
+Power
+=====
+
+Most of the demodulator's flops hold either a pipeline stage or a row of
+per-carrier state, and both change only when a token passes. Such banks are
+clocked through ``pzl_clock_gate`` instead of recirculating their value
+through an enable multiplexer, so a bank without a token draws no clock
+power. A disabled carrier produces no token, so with few carriers enabled
+most gates stay closed.
+
+Clock gating
+------------
+
+Every gated bank has one ``pzl_clock_gate`` whose enable is the valid of
+the token that enters the bank, or the write enable of the row. The
+registers behind a gate have no enable of their own. The gates in the tree
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Block
+     - Banks
+     - Gate enable
+   * - ``pzl_ram_1r1w`` (flop view)
+     - Each row, and the read register
+     - Write of that row, ``rd_en``
+   * - ``pzl_ram_1r1w`` (tile view)
+     - Read and write clocks of each tile bank
+     - ``rd_en`` and ``wr_en`` of the bank
+   * - ``pzl_mf``
+     - Each word of the coefficient table, coefficient fetch (``_s3``)
+     - Coefficient write, stage valid
+   * - ``pzl_mf_rail``
+     - Stages ``_s1`` to ``_s12``
+     - Stage valid
+   * - ``pzl_ted``
+     - Input, entry and output stages, normalizer side data and the mu = 1
+       delay line
+     - Stage valid
+   * - ``pzl_ted``
+     - Operand registers of ``pzl_cordic`` and ``pzl_ted_norm_recip``
+     - Symbol valid and mu = 0, symbol valid and mu = -1
+   * - ``pzl_ted_lock``, ``pzl_ted_loop``
+     - Every stage
+     - Stage valid
+   * - ``pzl_ctx_apb``
+     - Shadow registers of each carrier
+     - Shadow write of that carrier
+
+The operand registers of the two normalizers load only for tokens of their
+own mu, so the data inside the CORDIC and the reciprocal normalizer stays
+still for the other modes.
+
+A gate in front of rows with an asynchronous reset is also open while
+``rst_n`` is low. The flops reset without a clock in silicon, but a
+simulator applies the reset only on an edge of ``rst_n`` or of the gated
+clock, and a testbench may hold ``rst_n`` low from time zero.
+
+Flops that run on ``clk`` are the valid bits of every stage, the slot
+counter, control state and the APB interface. The units ``pzl_ingress``,
+``pzl_interp``, ``pzl_cpr`` and ``pzl_demap``, the CORDIC and
+``pzl_ted_norm_recip`` still hold their registers with enable multiplexers.
+
+``pzl_gated_stage_checker`` (``pzl_gated_stage_open``) is bound to the
+gated stage chains of ``pzl_ted`` and ``pzl_ted_lock``, and
+``pzl_mf_rail_gate_checker`` (``pzl_mf_stage_gate_open``) to
+``pzl_mf_rail``. Both fail when a token enters a stage whose gate enable is
+low.
+
+Measurement
+-----------
+
+``make power`` synthesizes the large build, simulates the netlist and lets
+OpenSTA compute the power from the simulated activity. It runs on at most
+four cores and takes well over an hour, most of it spent compiling the
+simulation view of about 400,000 cells.
+
+#. The top is synthesized with ``syn/config.mk`` and
+   ``SYNTH_HIERARCHICAL=1``. The units stay modules through technology
+   mapping, so every cell name starts with its unit instance.
+   ``POWER_NETLIST=<file>`` skips this step and measures an existing
+   netlist.
+#. ``syn/power/netlist.sh`` flattens the netlist into an analysis view of
+   cells only and a simulation view in which every cell is replaced by its
+   liberty function. ``ICGx1_ASAP7_75t_R`` is modelled by
+   ``syn/power/pzl_power_cells.v`` and the tiles by ``dv/tech``.
+#. The simulation view is compiled by Verilator with the harness
+   ``syn/power/pzl_power_main.cpp``, which resets the block, applies the
+   register writes of the scenario, streams its samples without a break and
+   dumps a VCD of the window.
+#. ``syn/power/vcd_pins.py`` renames every net of the VCD to the cell pin
+   that drives it, because OpenSTA annotates pins and carries the activity
+   of a driver to its loads.
+#. ``syn/power/power.tcl`` reads the typical-corner libraries, the analysis
+   view, ``syn/constraints.sdc`` and the VCD, and writes the power reports.
+#. ``syn/power/summary.py`` adds the instances up by unit.
+
+The two scenarios differ only in ``CFG.ENABLE``. In
+``syn/power/cases/all.json`` every carrier is enabled, and in
+``four.json`` only carriers 4, 12, 20 and 28, which carry BPSK at mu = 1,
+QPSK at mu = 0, 8-PSK at mu = -1 and 16-APSK at mu = 1. Every carrier draws
+its samples from its own seed, so the four carriers see the same traffic in
+both runs. The stream holds 2,000 samples per carrier (64,000 cycles), and
+the window covers cycles 40,000 to 44,095, after about 1,250 samples per
+carrier, when every loop has settled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Output in ``build/power``
+     - Contents
+   * - ``summary.md``, ``summary.json``
+     - The tables below
+   * - ``all_total.rpt``, ``four_total.rpt``
+     - ``report_power`` of the whole design
+   * - ``all_instances.json``, ``four_instances.json``
+     - Power of every instance
+   * - ``all_annotation.rpt``, ``four_annotation.rpt``
+     - Pins annotated from the VCD
+   * - ``all.sim.log``, ``four.sim.log``
+     - Output beats of the run and the share of driver pins traced
+   * - ``steps.txt``
+     - Exit status of every step
+
+The netlist is not placed, so the figures hold no clock tree and no wire
+capacitance beyond the pin loads, and the zero-delay simulation has no
+glitches. Both leave out power that grows with activity, which is why only
+the dynamic ratio between the runs is compared with the target.
+
+Results
+-------
+
+``build/power/summary.md`` holds the figures of the last run in the form of
+the tables below, with the power in mW at the typical corner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Run
+     - Dynamic
+     - Leakage
+     - Total
+   * - 32 of 32 carriers
+     - not yet measured
+     - not yet measured
+     - not yet measured
+   * - 4 of 32 carriers
+     - not yet measured
+     - not yet measured
+     - not yet measured
+
+The target is a dynamic power with 4 of 32 carriers enabled below 35% of
+the figure with all 32 enabled. The split by unit lists ``u_ingress``,
+``u_mf``, ``u_interp``, ``u_ted``, ``u_cpr``, ``u_demap``, ``u_ctx`` and the
+cells of the top itself.

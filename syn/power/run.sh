@@ -1,0 +1,76 @@
+#!/usr/bin/env bash
+set -u -o pipefail
+
+# the body is one function so that bash has read all of it before a long run starts
+main() {
+  cores=$1
+  root=$(cd "$(dirname "$0")/../.." && pwd)
+  out=${POWER_DIR:-$root/build/power}
+  carriers=32
+  top=pzl_demod
+  start=${POWER_START:-40000}
+  window=${POWER_WINDOW:-4096}
+  export TMPDIR=/tmp
+
+  cd "$root"
+  mkdir -p "$out"
+  rm -f "$out"/steps.txt "$out"/summary.md "$out"/summary.json
+
+  # synthesis with the project flow, the units kept as modules so that every
+  # cell name carries its unit
+  netlist=${POWER_NETLIST:-}
+  if [ -z "$netlist" ]; then
+    make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+      WORK_HOME="$out/orfs" SYN_TOP=$top SYN_CARRIERS=$carriers NUM_CORES="$cores" \
+      SYNTH_HIERARCHICAL=1 clean_synth synth > "$out/synth.log" 2>&1
+    echo "synth $?" >> "$out/steps.txt"
+    netlist=$out/orfs/results/asap7/pzl_demod/${top}_n$carriers/1_2_yosys.v
+  fi
+  [ -f "$netlist" ] || { echo "power: no netlist at $netlist"; return 1; }
+
+  syn/power/netlist.sh "$netlist" $top "$out/netlist"
+  echo "netlist $?" >> "$out/steps.txt"
+
+  # the harness is compiled with little optimization because the model is
+  # large, and without file groups, which would make a few huge compile units
+  rm -rf "$out/sim"
+  verilator --cc --exe --build -j "$cores" -Wno-fatal -Wno-lint -Wno-style \
+    --trace --trace-underscore --x-assign fast --x-initial fast --output-split 20000 \
+    --output-groups 100000 \
+    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+    "$out/netlist/power_sim.v" syn/power/pzl_power_main.cpp \
+    --top-module $top -Mdir "$out/sim" -o pzl_power_sim > "$out/sim_build.log" 2>&1
+  echo "harness $?" >> "$out/steps.txt"
+
+  libs=""
+  nldm=$FLOW_HOME/platforms/asap7/lib/NLDM
+  for lib in AO_RVT_TT_nldm_211120.lib.gz INVBUF_RVT_TT_nldm_220122.lib.gz \
+    OA_RVT_TT_nldm_211120.lib.gz SEQ_RVT_TT_nldm_220123.lib SIMPLE_RVT_TT_nldm_211120.lib.gz; do
+    libs="$libs $nldm/asap7sc7p5t_$lib"
+  done
+  for tile in fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64; do
+    libs="$libs $nldm/$tile.lib"
+  done
+
+  for case in all four; do
+    python3 dv/gen/pzl_gen.py --case syn/power/cases/$case.json --carriers $carriers \
+      --out "$out/stim/$case-n$carriers" > /dev/null
+    (
+      "$out/sim/pzl_power_sim" --regs "$out/stim/$case-n$carriers.regs" \
+        --stream "$out/stim/$case-n$carriers.bin" --vcd "$out/$case.raw.vcd" \
+        --start "$start" --window "$window" > "$out/$case.sim.log" 2>&1 &&
+        python3 syn/power/vcd_pins.py "$out/$case.raw.vcd" "$out/$case.vcd" \
+          --netlist "$out/netlist/power_sta.json" --top $top >> "$out/$case.sim.log" 2>&1 &&
+        rm -f "$out/$case.raw.vcd" &&
+        PWR_LIBS="$libs" PWR_NETLIST="$out/netlist/power_sta.v" PWR_TOP=$top \
+          PWR_SDC="$root/syn/constraints.sdc" PWR_VCD="$out/$case.vcd" PWR_OUT="$out/$case" \
+          sta -no_init -no_splash -exit syn/power/power.tcl > "$out/$case.sta.log" 2>&1
+      echo "$case $?" >> "$out/steps.txt"
+    ) &
+  done
+  wait
+
+  python3 syn/power/summary.py --dir "$out" --start "$start" --window "$window"
+}
+
+main "$@"

@@ -1,0 +1,109 @@
+#!/usr/bin/env python3
+"""Power of the 32-carrier and 4-carrier runs, in total and by unit."""
+
+import argparse
+import json
+import os
+import sys
+
+UNITS = ["u_ingress", "u_mf", "u_interp", "u_ted", "u_cpr", "u_demap", "u_ctx"]
+TARGET_RATIO = 0.35
+
+
+def unit_of(instance):
+    head = instance.split(".", 1)[0]
+    return head if head in UNITS else "top"
+
+
+def load_design(path):
+    with open(path) as handle:
+        data = json.load(handle)
+    total = data.get("Total", data.get("total"))
+    internal = float(total["internal"])
+    switching = float(total["switching"])
+    leakage = float(total["leakage"])
+    return {"dynamic": internal + switching, "leakage": leakage,
+            "total": internal + switching + leakage}
+
+
+def load_units(path):
+    # OpenSTA writes instance names with sta escapes, which are not valid json
+    with open(path) as handle:
+        data = json.loads(handle.read().replace("\\[", "[").replace("\\]", "]"))
+    rows = data if isinstance(data, list) else data.get("instances", [])
+    units = {}
+    for row in rows:
+        name = row["name"]
+        dynamic = float(row["internal"]) + float(row["switching"])
+        units[unit_of(name)] = units.get(unit_of(name), 0.0) + dynamic
+    return units
+
+
+def steps_ok(directory):
+    path = os.path.join(directory, "steps.txt")
+    if not os.path.exists(path):
+        return ["steps.txt missing"]
+    failed = []
+    with open(path) as handle:
+        for line in handle:
+            step, status = line.split()
+            if status != "0":
+                failed.append("%s exited with %s" % (step, status))
+    return failed
+
+
+def milliwatts(value):
+    return "%.3f" % (value * 1e3)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--dir", required=True)
+    parser.add_argument("--start", type=int, required=True)
+    parser.add_argument("--window", type=int, required=True)
+    args = parser.parse_args()
+
+    failed = steps_ok(args.dir)
+    if failed:
+        sys.exit("power: " + ", ".join(failed))
+
+    runs = {}
+    for case in ("all", "four"):
+        runs[case] = load_design(os.path.join(args.dir, case + "_total.json"))
+        runs[case]["units"] = load_units(os.path.join(args.dir, case + "_instances.json"))
+
+    ratio = runs["four"]["dynamic"] / runs["all"]["dynamic"]
+    lines = [
+        "window: cycles %d to %d of the stream, TT corner, 425 MHz" %
+        (args.start, args.start + args.window),
+        "",
+        "| run | dynamic mW | leakage mW | total mW |",
+        "| --- | --- | --- | --- |",
+    ]
+    for case, label in (("all", "32 of 32"), ("four", "4 of 32")):
+        run = runs[case]
+        lines.append("| %s | %s | %s | %s |" % (label, milliwatts(run["dynamic"]),
+                                               milliwatts(run["leakage"]),
+                                               milliwatts(run["total"])))
+    lines += ["", "dynamic ratio 4 of 32 to 32 of 32: %.1f%% (target below %.0f%%)" %
+              (100.0 * ratio, 100.0 * TARGET_RATIO), "",
+              "| unit | 32 of 32 dynamic mW | 4 of 32 dynamic mW | ratio |",
+              "| --- | --- | --- | --- |"]
+    for unit in UNITS + ["top"]:
+        full = runs["all"]["units"].get(unit, 0.0)
+        four = runs["four"]["units"].get(unit, 0.0)
+        share = "%.1f%%" % (100.0 * four / full) if full > 0 else "-"
+        lines.append("| %s | %s | %s | %s |" % (unit, milliwatts(full), milliwatts(four), share))
+
+    text = "\n".join(lines) + "\n"
+    with open(os.path.join(args.dir, "summary.md"), "w") as handle:
+        handle.write(text)
+    with open(os.path.join(args.dir, "summary.json"), "w") as handle:
+        json.dump({"runs": runs, "ratio": ratio, "start": args.start, "window": args.window},
+                  handle, indent=1)
+    print(text, end="")
+    print("power: %s" % ("met" if ratio < TARGET_RATIO else "missed"))
+
+
+if __name__ == "__main__":
+    main()
