@@ -12,7 +12,7 @@ PYTHON ?= python3
 BUILD_DIR := build/infra
 NPROC := $(shell nproc 2>/dev/null || echo 1)
 JOBS ?= $(shell if [ $(NPROC) -gt 4 ]; then echo 4; else echo $(NPROC); fi)
-TEST_TIMEOUT ?= 900
+TEST_TIMEOUT ?= 2400
 
 BUILDS := n8 n32
 TOP := pzl_demod

@@ -56,7 +56,9 @@ s_axis ----->| pzl_ingress |-->| pzl_mf |-->| pzl_interp |-->| pzl_ted |-->| pzl
   16-deep output FIFOs with drop counting and flagging, round-robin egress
   at one beat per cycle, and a level interrupt.
 * Arrays above 4,096 bits use ASAP7 `fakeregfile` tiles behind
-  `pzl_ram_1r1w`, with both tile clocks gated by the port enables.
+  `pzl_ram_1r1w`, with both tile clocks gated by the port enables. The
+  flop-view rows, the shadow registers and the stage banks of the detector
+  and the matched filter are clock-gated through `pzl_clock_gate`.
 
 ## Build and test
 
@@ -98,6 +100,10 @@ unless stated.
 | 8-PSK implementation loss at SER 1e-2, roll-off 0.1 | at most 0.3 dB | 0.48 dB at 2.2 samples per symbol, cycle slips at 4.0 | `tgt-carrier-loss` (small build) |
 | Noise for 20,000 symbols, then signal | locks within the lock-time target | 8 of 8, slowest 4,574 symbols | `tgt-carrier-onset` (small build) |
 | Es/N0 and frequency readback | against the generator's truth | ESN0 within 0.68 dB from 6 to 18 dB, FREQ within 4e-5 turn per symbol | `tgt-estimator` (small build) |
+| Clock at the slow corner, before placement | 2,353 ps | worst setup slack +517 ps at the top, every unit positive, measured before the stage clock gating was added | `make synth` |
+| Cells, large build | about 150,000 (guide) | 561,538, measured before the stage clock gating was added | `make synth` |
+| Mutants | every one killed, proved equivalent or waived (at most two) | 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
+| CI wall time (`make lint elab test` on 8 cores) | about ten minutes | 18.5 minutes, of which the mutants take 10.5 | `.ci/run` |
 
 ## Known issues
 
@@ -125,11 +131,22 @@ built. Tests that are expected to fail are also named in
   roll-offs.
 * The M2M4 estimate reads up to 0.8 dB high on 16-APSK at 18 dB with the
   reset `EST`. The floating-point M2M4 shows the same bias.
-* The large build synthesizes to about 410,000 cells against a guide of
-  about 150,000, and five units exceed the 40,000-cell layout limit at 32
-  carriers. `make pnr` and the gate-level reset check are not built yet.
-* Clock gating of the pipeline stages and the power measurement are not
-  built yet.
+* The large build synthesizes to 561,538 cells against a guide of about
+  150,000, mostly per-carrier state held in flops with its read
+  multiplexers and the configuration carried with every token. At 32
+  carriers `pzl_interp`, `pzl_ted`, `pzl_cpr`, `pzl_demap` and `pzl_ctx`
+  exceed the 40,000-cell layout limit, and at 8 carriers `pzl_mf_rail`
+  (60,322 cells, because its 3,840-bit history falls to the flop view),
+  `pzl_ted`, `pzl_cpr` and `pzl_demap` still do. `make pnr` and the
+  gate-level reset check are not built yet.
+* The power target is not measured: `make power` synthesizes and converts
+  the netlist, but the Verilator build of the 400,000-cell netlist did not
+  finish. The ingress, interpolator, carrier loop and demapper stage banks
+  are not clock-gated yet.
+* Mutant m06 (an enable stuck at 1 in the Farrow filter) is waived: eqy
+  proved 165 of 166 partitions and left the multiplier partition undecided.
+* `pzl_ted.v` (760 lines) and `pzl_demap_est.v` are past the house limit
+  of about 600 lines per module file.
 * SymbiYosys proofs (`make formal`) and the coverage target
   (`make coverage`) are not built yet.
 * The interpolator's correction queue is 5,120 bits of flops in the large
