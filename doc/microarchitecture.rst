@@ -75,6 +75,13 @@ the sample path, the sample) at which a unit loads its active copy of the
 committed fields from the shadows. A unit reads its fields once at its entry
 stage and carries them with the token.
 
+Each of ``pzl_mf``, ``pzl_interp``, ``pzl_ted`` and ``pzl_cpr`` also drives
+``<prefix>_pre_valid`` and ``<prefix>_pre_slot``, the valid and slot of the
+token it will present in the next cycle. The next unit issues its per-carrier
+array reads with them, so read data meets the token at its entry stage
+without added latency. ``pre_valid`` is high exactly one cycle before
+``valid``, and a bound checker asserts both directions and the slot.
+
 Direct apply is a one-cycle vector ``ctx_direct_apply[N-1:0]``. In the cycle
 it is high, every unit loads the active copy of each flagged carrier from the
 shadows at the clock edge that ends the cycle. It is only issued when no

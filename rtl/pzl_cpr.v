@@ -3,6 +3,8 @@ module pzl_cpr #(
 ) (
     input  wire                            clk,
     input  wire                            rst_n,
+    input  wire                            ted_pre_valid,
+    input  wire [$clog2(NUM_CARRIERS)-1:0] ted_pre_slot,
     input  wire                            ted_valid,
     input  wire [$clog2(NUM_CARRIERS)-1:0] ted_slot,
     input  wire                            ted_first,
@@ -18,6 +20,8 @@ module pzl_cpr #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [                    31:0] ctx_clock,
     /* verilator lint_on UNUSEDSIGNAL */
+    output wire                            cpr_pre_valid,
+    output wire [$clog2(NUM_CARRIERS)-1:0] cpr_pre_slot,
     output wire                            cpr_valid,
     output wire [$clog2(NUM_CARRIERS)-1:0] cpr_slot,
     output wire                            cpr_first,
@@ -388,6 +392,10 @@ module pzl_cpr #(
 
   // output token
   wire [TOKEN_W-1:0] token_s12 = token_pipe[PZL_CPR_OUT_STAGE];
+
+  // next cycle's token, for the read one cycle ahead in pzl_demap
+  assign cpr_pre_valid = valid_pipe[PZL_CPR_OUT_STAGE-1];
+  assign cpr_pre_slot  = token_pipe[PZL_CPR_OUT_STAGE-1][TOKEN_W-1-:SLOT_W];
 
   assign cpr_valid = valid_pipe[PZL_CPR_OUT_STAGE];
   assign cpr_slot  = token_s12[TOKEN_W-1-:SLOT_W];

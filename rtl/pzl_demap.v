@@ -3,6 +3,8 @@ module pzl_demap #(
 ) (
     input  wire                            clk,
     input  wire                            rst_n,
+    input  wire                            cpr_pre_valid,
+    input  wire [$clog2(NUM_CARRIERS)-1:0] cpr_pre_slot,
     input  wire                            cpr_valid,
     input  wire [$clog2(NUM_CARRIERS)-1:0] cpr_slot,
     input  wire                            cpr_first,

@@ -71,6 +71,8 @@ module pzl_demod #(
 
   // matched filter
   wire [  PZL_COEF_W-1:0] mf_coef_rd_data;
+  wire                    mf_pre_valid;
+  wire [      SLOT_W-1:0] mf_pre_slot;
   wire                    mf_valid;
   wire [      SLOT_W-1:0] mf_slot;
   wire                    mf_first;
@@ -82,6 +84,8 @@ module pzl_demod #(
   wire [  SET_FLAT_W-1:0] mf_active_set;
 
   // interpolator
+  wire                    itp_pre_valid;
+  wire [      SLOT_W-1:0] itp_pre_slot;
   wire                    itp_valid;
   wire [      SLOT_W-1:0] itp_slot;
   wire                    itp_first;
@@ -101,6 +105,8 @@ module pzl_demod #(
   wire [      SLOT_W-1:0] ted_corr_slot;
   wire [  PZL_STEP_W-1:0] ted_corr_value;
   wire [  PZL_SCNT_W-1:0] ted_corr_target;
+  wire                    ted_pre_valid;
+  wire [      SLOT_W-1:0] ted_pre_slot;
   wire                    ted_valid;
   wire [      SLOT_W-1:0] ted_slot;
   wire                    ted_first;
@@ -113,6 +119,8 @@ module pzl_demod #(
   wire [NUM_CARRIERS-1:0] ted_lock;
 
   // carrier loop
+  wire                    cpr_pre_valid;
+  wire [      SLOT_W-1:0] cpr_pre_slot;
   wire                    cpr_valid;
   wire [      SLOT_W-1:0] cpr_slot;
   wire                    cpr_first;
@@ -231,6 +239,8 @@ module pzl_demod #(
       .ctx_coef_rd_set  (ctx_coef_rd_set),
       .ctx_coef_rd_index(ctx_coef_rd_index),
       .mf_coef_rd_data  (mf_coef_rd_data),
+      .mf_pre_valid     (mf_pre_valid),
+      .mf_pre_slot      (mf_pre_slot),
       .mf_valid         (mf_valid),
       .mf_slot          (mf_slot),
       .mf_first         (mf_first),
@@ -247,6 +257,8 @@ module pzl_demod #(
   ) u_interp (
       .clk              (clk),
       .rst_n            (rst_n_sync),
+      .mf_pre_valid     (mf_pre_valid),
+      .mf_pre_slot      (mf_pre_slot),
       .mf_valid         (mf_valid),
       .mf_slot          (mf_slot),
       .mf_first         (mf_first),
@@ -261,6 +273,8 @@ module pzl_demod #(
       .ted_corr_slot    (ted_corr_slot),
       .ted_corr_value   (ted_corr_value),
       .ted_corr_target  (ted_corr_target),
+      .itp_pre_valid    (itp_pre_valid),
+      .itp_pre_slot     (itp_pre_slot),
       .itp_valid        (itp_valid),
       .itp_slot         (itp_slot),
       .itp_first        (itp_first),
@@ -281,6 +295,8 @@ module pzl_demod #(
   ) u_ted (
       .clk              (clk),
       .rst_n            (rst_n_sync),
+      .itp_pre_valid    (itp_pre_valid),
+      .itp_pre_slot     (itp_pre_slot),
       .itp_valid        (itp_valid),
       .itp_slot         (itp_slot),
       .itp_first        (itp_first),
@@ -299,6 +315,8 @@ module pzl_demod #(
       .ted_corr_slot    (ted_corr_slot),
       .ted_corr_value   (ted_corr_value),
       .ted_corr_target  (ted_corr_target),
+      .ted_pre_valid    (ted_pre_valid),
+      .ted_pre_slot     (ted_pre_slot),
       .ted_valid        (ted_valid),
       .ted_slot         (ted_slot),
       .ted_first        (ted_first),
@@ -316,6 +334,8 @@ module pzl_demod #(
   ) u_cpr (
       .clk              (clk),
       .rst_n            (rst_n_sync),
+      .ted_pre_valid    (ted_pre_valid),
+      .ted_pre_slot     (ted_pre_slot),
       .ted_valid        (ted_valid),
       .ted_slot         (ted_slot),
       .ted_first        (ted_first),
@@ -328,6 +348,8 @@ module pzl_demod #(
       .ctx_shadow_cacq  (ctx_shadow_cacq),
       .ctx_direct_apply (ctx_direct_apply),
       .ctx_clock        (ctx_clock),
+      .cpr_pre_valid    (cpr_pre_valid),
+      .cpr_pre_slot     (cpr_pre_slot),
       .cpr_valid        (cpr_valid),
       .cpr_slot         (cpr_slot),
       .cpr_first        (cpr_first),
@@ -348,6 +370,8 @@ module pzl_demod #(
   ) u_demap (
       .clk              (clk),
       .rst_n            (rst_n_sync),
+      .cpr_pre_valid    (cpr_pre_valid),
+      .cpr_pre_slot     (cpr_pre_slot),
       .cpr_valid        (cpr_valid),
       .cpr_slot         (cpr_slot),
       .cpr_first        (cpr_first),

@@ -1,6 +1,8 @@
 module pzl_interp (
     clk,
     rst_n,
+    mf_pre_valid,
+    mf_pre_slot,
     mf_valid,
     mf_slot,
     mf_first,
@@ -15,6 +17,8 @@ module pzl_interp (
     ted_corr_slot,
     ted_corr_value,
     ted_corr_target,
+    itp_pre_valid,
+    itp_pre_slot,
     itp_valid,
     itp_slot,
     itp_first,
@@ -51,6 +55,8 @@ module pzl_interp (
   input wire clk;
   input wire rst_n;
 
+  input wire mf_pre_valid;
+  input wire [SLOT_W-1:0] mf_pre_slot;
   input wire mf_valid;
   input wire [SLOT_W-1:0] mf_slot;
   input wire mf_first;
@@ -71,6 +77,8 @@ module pzl_interp (
   input wire [PZL_STEP_W-1:0] ted_corr_value;
   input wire [PZL_SCNT_W-1:0] ted_corr_target;
 
+  output wire itp_pre_valid;
+  output wire [SLOT_W-1:0] itp_pre_slot;
   output wire itp_valid;
   output wire [SLOT_W-1:0] itp_slot;
   output wire itp_first;
@@ -475,6 +483,10 @@ module pzl_interp (
 
   // strobe token
   wire [TOKEN_W-1:0] token_s10 = token_pipe[PZL_ITP_LAT];
+
+  // next cycle's token, for the read one cycle ahead in pzl_ted
+  assign itp_pre_valid = strobe_pipe[PZL_ITP_LAT-1];
+  assign itp_pre_slot = token_pipe[PZL_ITP_LAT-1][PZL_SCNT_W+:SLOT_W];
 
   assign itp_valid = strobe_pipe[PZL_ITP_LAT];
   assign itp_ontime = token_s10[TOKEN_W-1];

@@ -17,6 +17,8 @@ module pzl_mf (
     ctx_coef_rd_set,
     ctx_coef_rd_index,
     mf_coef_rd_data,
+    mf_pre_valid,
+    mf_pre_slot,
     mf_valid,
     mf_slot,
     mf_first,
@@ -61,6 +63,8 @@ module pzl_mf (
   input wire [PZL_MF_INDEX_W-1:0] ctx_coef_rd_index;
   output wire [PZL_COEF_W-1:0] mf_coef_rd_data;
 
+  output wire mf_pre_valid;
+  output wire [SLOT_W-1:0] mf_pre_slot;
   output wire mf_valid;
   output wire [SLOT_W-1:0] mf_slot;
   output wire mf_first;
@@ -244,6 +248,10 @@ module pzl_mf (
       .mf_coef_s3     (mf_coef_s3),
       .mf_filtered_s12(mf_q)
   );
+
+  // next cycle's token, for the read one cycle ahead in pzl_interp
+  assign mf_pre_valid = mf_valid_q[LAST_STAGE-1];
+  assign mf_pre_slot = mf_slot_q[(LAST_STAGE-2)*SLOT_W+:SLOT_W];
 
   assign mf_valid = mf_valid_q[LAST_STAGE];
   assign mf_slot = mf_slot_q[(LAST_STAGE-1)*SLOT_W+:SLOT_W];

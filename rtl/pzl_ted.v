@@ -1,6 +1,8 @@
 module pzl_ted (
     clk,
     rst_n,
+    itp_pre_valid,
+    itp_pre_slot,
     itp_valid,
     itp_slot,
     itp_first,
@@ -19,6 +21,8 @@ module pzl_ted (
     ted_corr_slot,
     ted_corr_value,
     ted_corr_target,
+    ted_pre_valid,
+    ted_pre_slot,
     ted_valid,
     ted_slot,
     ted_first,
@@ -62,6 +66,8 @@ module pzl_ted (
   input wire clk;
   input wire rst_n;
 
+  input wire itp_pre_valid;
+  input wire [SLOT_W-1:0] itp_pre_slot;
   input wire itp_valid;
   input wire [SLOT_W-1:0] itp_slot;
   input wire itp_first;
@@ -86,6 +92,8 @@ module pzl_ted (
   output wire [PZL_STEP_W-1:0] ted_corr_value;
   output wire [PZL_SCNT_W-1:0] ted_corr_target;
 
+  output wire ted_pre_valid;
+  output wire [SLOT_W-1:0] ted_pre_slot;
   output wire ted_valid;
   output wire [SLOT_W-1:0] ted_slot;
   output wire ted_first;
@@ -297,6 +305,8 @@ module pzl_ted (
       .lock_on_s1      (lock_on_s1),
       .lock_off_s1     (lock_off_s1),
       .lock_avg_s1     (lock_avg_s1),
+      .ted_pre_valid   (ted_pre_valid),
+      .ted_pre_slot    (ted_pre_slot),
       .ted_valid       (ted_valid),
       .ted_slot        (ted_slot),
       .ted_first       (ted_first),

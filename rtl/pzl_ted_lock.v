@@ -13,6 +13,8 @@ module pzl_ted_lock (
     lock_on_s1,
     lock_off_s1,
     lock_avg_s1,
+    ted_pre_valid,
+    ted_pre_slot,
     ted_valid,
     ted_slot,
     ted_first,
@@ -52,6 +54,8 @@ module pzl_ted_lock (
   input wire [PZL_TED_THR_W-1:0] lock_off_s1;
   input wire [PZL_TED_AVG_W-1:0] lock_avg_s1;
 
+  output wire ted_pre_valid;
+  output wire [SLOT_W-1:0] ted_pre_slot;
   output wire ted_valid;
   output wire [SLOT_W-1:0] ted_slot;
   output wire ted_first;
@@ -364,6 +368,10 @@ module pzl_ted_lock (
     i_s11 <= token_s10[2*PZL_DATA_W-1:PZL_DATA_W];
     q_s11 <= token_s10[PZL_DATA_W-1:0];
   end
+
+  // next cycle's token, for the read one cycle ahead in pzl_cpr
+  assign ted_pre_valid = valid_s10;
+  assign ted_pre_slot  = slot_s10;
 
   assign ted_valid = valid_s11;
   assign ted_slot  = slot_s11;

@@ -114,6 +114,32 @@ module pzl_gated_stage_checker #(
 
 endmodule
 
+module pzl_pre_token_checker #(
+    parameter SLOT_W = 3
+) (
+    input wire              clk,
+    input wire              rst_n,
+    input wire              pre_valid,
+    input wire [SLOT_W-1:0] pre_slot,
+    input wire              valid,
+    input wire [SLOT_W-1:0] slot
+);
+
+  // the early copy announces exactly the next cycle's token
+  pzl_pre_token_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_valid |=> valid)
+  else $error("pzl_pre_token: announced token did not arrive");
+
+  pzl_pre_token_none :
+  assert property (@(posedge clk) disable iff (!rst_n) !pre_valid |=> !valid)
+  else $error("pzl_pre_token: token arrived unannounced");
+
+  pzl_pre_token_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_valid |=> slot == $past(pre_slot))
+  else $error("pzl_pre_token: slot %0d differs from the announced one", slot);
+
+endmodule
+
 bind pzl_ram_1r1w pzl_ram_1r1w_checker #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH)

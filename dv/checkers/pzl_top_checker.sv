@@ -184,3 +184,47 @@ bind pzl_demod pzl_top_checker #(
     .dmp_valid    (dmp_valid),
     .dmp_slot     (dmp_slot)
 );
+
+bind pzl_demod pzl_pre_token_checker #(
+    .SLOT_W($clog2(NUM_CARRIERS))
+) u_pzl_mf_pre_checker (
+    .clk      (clk),
+    .rst_n    (rst_n_sync),
+    .pre_valid(mf_pre_valid),
+    .pre_slot (mf_pre_slot),
+    .valid    (mf_valid),
+    .slot     (mf_slot)
+);
+
+bind pzl_demod pzl_pre_token_checker #(
+    .SLOT_W($clog2(NUM_CARRIERS))
+) u_pzl_itp_pre_checker (
+    .clk      (clk),
+    .rst_n    (rst_n_sync),
+    .pre_valid(itp_pre_valid),
+    .pre_slot (itp_pre_slot),
+    .valid    (itp_valid),
+    .slot     (itp_slot)
+);
+
+bind pzl_demod pzl_pre_token_checker #(
+    .SLOT_W($clog2(NUM_CARRIERS))
+) u_pzl_ted_pre_checker (
+    .clk      (clk),
+    .rst_n    (rst_n_sync),
+    .pre_valid(ted_pre_valid),
+    .pre_slot (ted_pre_slot),
+    .valid    (ted_valid),
+    .slot     (ted_slot)
+);
+
+bind pzl_demod pzl_pre_token_checker #(
+    .SLOT_W($clog2(NUM_CARRIERS))
+) u_pzl_cpr_pre_checker (
+    .clk      (clk),
+    .rst_n    (rst_n_sync),
+    .pre_valid(cpr_pre_valid),
+    .pre_slot (cpr_pre_slot),
+    .valid    (cpr_valid),
+    .slot     (cpr_slot)
+);
