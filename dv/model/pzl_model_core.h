@@ -342,6 +342,16 @@ struct CarrierState {
   std::deque<uint64_t> published;
 };
 
+// overrides for measurement probes; the model itself never installs one
+class ProbeHooks {
+ public:
+  virtual ~ProbeHooks() = default;
+  // before the nco of every interpolator run, with the matched filter output in the token
+  virtual void interp(int carrier, const Token& token, InterpCarrier* interp) = 0;
+  // before the derotation of every symbol
+  virtual void cpr(int carrier, const Token& token, CprCarrier* cpr) = 0;
+};
+
 // register updates collected during a cycle and applied at its closing edge
 struct CycleEffects {
   uint32_t irq_set = 0;
@@ -379,6 +389,7 @@ class Model {
 
   // read-only view of a carrier's datapath state for debug probes
   const CarrierState& carrier_state(int carrier) const { return carriers_[carrier]; }
+  void set_probe_hooks(ProbeHooks* hooks) { hooks_ = hooks; }
 
   // datapath pieces, public for the self-checks
   static std::vector<int16_t> default_coefficients(int set);
@@ -444,6 +455,7 @@ class Model {
 
   std::map<int64_t, std::vector<Token>> events_;
   CycleEffects effects_;
+  ProbeHooks* hooks_ = nullptr;
 };
 
 }  // namespace pzl

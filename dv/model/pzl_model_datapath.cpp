@@ -113,6 +113,7 @@ void Model::interp_stage(Token token) {
     interp = InterpCarrier();
     interp.time = int64_t{2} << 30;
   }
+  if (hooks_ != nullptr) hooks_->interp(token.carrier, token, &interp);
 
   const bool strobe = state.interp_active.enable() && interp.time < kUnitTime;
   const int64_t mu = interp.time & (kUnitTime - 1);
@@ -450,6 +451,7 @@ void Model::cpr_stage(Token token) {
     cpr = CprCarrier();
     cpr.acq = true;
   }
+  if (hooks_ != nullptr) hooks_->cpr(token.carrier, token, &cpr);
   const uint32_t clock = globals_.clock;
   const int mod = state.cpr_active.mod();
   const uint32_t cloop = state.cpr_active.cloop;

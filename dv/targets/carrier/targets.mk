@@ -54,3 +54,19 @@ tgt-carrier-onset: $(CAR_DEPS)
 
 tgt-carrier-all: tgt-carrier-loss tgt-carrier-lock tgt-carrier-onset tgt-switch tgt-slip \
   tgt-estimator tgt-llr
+
+# implementation loss in steps on the model, outside make test
+LOSS_PROBE := $(CAR_BUILD)/pzl_loss_probe
+LOSS_STEPS_ARGS ?=
+
+.PHONY: tgt-loss-steps
+
+$(LOSS_PROBE): $(CAR_DIR)/pzl_loss_probe.cpp dv/model/pzl_model.cpp dv/model/pzl_model_datapath.cpp \
+  $(wildcard dv/model/*.h)
+	@mkdir -p $(CAR_BUILD)
+	g++ -O2 -std=c++17 -Wall -Idv/model $(filter %.cpp,$^) -o $@
+
+tgt-loss-steps: $(LOSS_PROBE) $(CAR_DIR)/pzl_loss_steps.py $(CAR_DIR)/pzl_truth.py dv/gen/pzl_gen.py \
+  $(CAR_DIR)/cases/loss_steps.json
+	$(TB_PYTHON) $(CAR_DIR)/pzl_loss_steps.py --build $(CAR_BUILD)/loss-steps --probe $(LOSS_PROBE) \
+	  $(LOSS_STEPS_ARGS)
