@@ -24,7 +24,7 @@ standard library.
      - C interface used by the testbench
    * - ``pzl_model_core.h``
      - Constants, per-carrier state and the ``pzl::Model`` class, with a
-       read-only view of a carrier's state for probes
+       read-only view of a carrier's state and override hooks for probes
    * - ``pzl_model.cpp``
      - Register file, APB rules, commit and direct apply, slot counter,
        event scheduling, FIFO write
@@ -709,6 +709,210 @@ probe's beats equalled the design's.
        b0 (1.9e-3, limit 1e-3). Every other carrier and bit is within its
        limit, and the mean ``|LLR|`` of BPSK and QPSK is within 4% of the
        expected value
+
+Implementation loss breakdown
+-----------------------------
+
+``make tgt-loss-steps`` splits the 8-PSK implementation loss of
+``tgt-carrier-loss`` into the shares of the fixed-point datapath and of the
+two loops. It runs on the bit-exact model, not on the RTL, with
+``pzl_loss_probe``, which plays a stream through ``pzl::Model`` with a
+``pzl::ProbeHooks`` object installed. The interpolator hook is called before
+the NCO of every run and can replace the NCO time and the on-time flag, so
+that every interpolant falls exactly at its true time (half a symbol apart).
+The carrier-loop hook is called before the derotation of every symbol and
+can replace the phase with the true carrier phase at the time of the
+symbol's interpolant, rounded to the nearest of the 4,096 steps of the
+derotator. A loop whose output is overridden still runs, but its output is
+not used. The model never installs a hook, and with no override the probe
+writes exactly the rows of ``pzl_probe``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Step
+     - Receiver
+   * - Float receiver
+     - The 41 float taps of ``rtl/gen/pzl_coef_gen.py`` on the input
+       samples, windowed-sinc interpolation at the exact symbol times,
+       exact derotation and the nearest point. This is the reference of
+       ``tgt-carrier-loss``
+   * - Matched filter
+     - The same on the model's matched filter output, which includes the
+       AGC
+   * - Interpolator
+     - The model with true timing and true phase, so the Farrow filter,
+       the derotator and the demapper's decisions are added
+   * - Timing loop
+     - The model with true phase
+   * - Carrier loop
+     - The model with true timing
+   * - Both loops
+     - The model without overrides
+
+The scenario ``loss_steps`` has the carriers of ``loss_8psk`` (8-PSK,
+roll-off 0.10, mu = 1, reset coefficient sets 1 and 5, reset loop
+registers, four carriers at 12.75 to 14.25 dB for each ratio) with 640,000
+samples per carrier. Symbols are counted from symbol 8,000, the lock-time
+limit, to the end of the stream, which gives 282,624 symbols per point at
+2.2 samples per symbol and 151,552 at 4.0 (900 to 5,300 errors per point).
+Every step sees the same symbols with the same noise. The Es/N0 at a symbol
+error rate of 1e-2 comes from a straight-line fit of ``log10(SER)`` over the
+four points of a ratio, as in ``tgt-carrier-loss``. The uncertainty is the
+standard deviation over 200 bootstrap draws of 2,048-symbol blocks, drawn
+alike for every step, so the share of a step has its own, smaller
+uncertainty than the losses it is taken from. A slip is a change of the
+resolved rotation between 256-symbol blocks or a symbol index that is
+skipped or repeated. The target fails when the loss with both loops exceeds
+0.3 dB or when that step slips, and a symbol missing from a step with true
+timing is an error. A run takes about two minutes of one core.
+
+``LOSS_STEPS_ARGS`` passes options to ``pzl_loss_steps.py``.
+``--set REG=VALUE`` replaces a per-carrier register on every carrier and
+``--set REG@2.2=VALUE`` on the carriers of one ratio. ``--skip``, ``--samples``
+and ``--seed`` change the window and the stream, and ``--probe`` runs a probe
+built from another copy of the model.
+
+Measured shares
+~~~~~~~~~~~~~~~
+
+.. list-table:: Shares of the loss, reset registers, ``tgt-loss-steps``
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Step
+     - Over
+     - 2.2 samples per symbol
+     - 4.0 samples per symbol
+   * - Matched filter
+     - float receiver
+     - +0.000 +- 0.001 dB
+     - +0.001 +- 0.001 dB
+   * - Interpolator
+     - matched filter
+     - +0.029 +- 0.005 dB
+     - +0.007 +- 0.003 dB
+   * - Timing loop
+     - interpolator
+     - +0.436 +- 0.023 dB
+     - +0.089 +- 0.013 dB
+   * - Carrier loop
+     - interpolator
+     - +0.043 +- 0.006 dB
+     - +0.031 +- 0.009 dB
+   * - Both loops
+     - interpolator
+     - +0.499 +- 0.025 dB
+     - +0.131 +- 0.016 dB
+   * - Implementation loss
+     - float receiver
+     - 0.529 +- 0.025 dB
+     - 0.140 +- 0.016 dB
+   * - Slips with both loops
+     -
+     - 0
+     - 0
+
+The target is missed at 2.2 samples per symbol and met at 4.0. The two loops
+add almost exactly the sum of their shares (+0.020 and +0.011 dB of
+interaction). Over the stream of ``tgt-carrier-loss`` counted from symbol
+2,000 (``--samples 160000 --skip 2000``) the breakdown gives 0.48 dB at 2.2
+samples per symbol, as ``tgt-carrier-loss`` does, and 86 slips at 4.0. The
+slips are not carrier cycle slips. They occur with the true phase as well
+(71 slips), on the 14.25 dB carrier, whose timing error starts at -0.44
+symbol, stays near half a symbol for about 3,000 symbols, crosses it and
+settles only after about 4,000 symbols. This is a hang-up of the timing loop near
+half a symbol, where the mu = 1 S-curve at roll-off 0.10 is flat, and it
+falls into the window because ``TLOCK`` never rises at this roll-off with its
+reset value.
+
+Causes
+~~~~~~
+
+The timing share comes from the self-noise of the original Gardner detector
+(mu = 1) at roll-off 0.10. Without noise (a noiseless copy of the scenario
+with 200,000 samples) and with the reset ``TLOOP``, the timing error is 0.026 symbol rms at 2.2 samples per symbol and 0.005 to
+0.015 at 4.0 under mu = 1, against 0.003 and 0.001 under mu = -1. At the
+measurement points it is 0.032 to 0.034 symbol rms at 2.2 and 0.011 to
+0.018 at 4.0 under mu = 1, and 0.005 to 0.006 under mu = 0 and mu = -1,
+with a mean within 6e-4 symbol.
+
+The reset ``TLOOP`` is rated for ``BLT`` = 1e-3 at 4 samples per symbol.
+Because a correction is counted in input samples, the detector slope per
+sample grows as ``1 / sps``, and the same value gives about 1.7e-3 at 2.2
+samples per symbol. With ``TLOOP`` from the gain formula of :doc:`datapath`
+for 1e-3 at each ratio the timing error at 2.2 falls to 0.023 to 0.025
+symbol rms.
+
+The interpolator share at 2.2 samples per symbol is the response of the
+cubic Lagrange filter near the band edge at 0.25 cycle per sample. The
+exact Lagrange cubic in floating point gives the same share (0.030 dB), so
+the word widths and rounding of the Farrow filter add nothing measurable.
+The matched filter, the derotator table and the demapper decisions add no
+measurable loss either.
+
+The carrier loop share follows its bandwidth. The reset ``CLOOP``
+(``B_L T`` about 0.004 for 8-PSK at the measured amplitude) leaves 0.75 to 1.0 degree rms of phase
+jitter, and half the bandwidth halves the share at 2.2 samples per symbol.
+
+Candidate changes
+~~~~~~~~~~~~~~~~~
+
+Each row was measured with ``pzl_loss_steps.py`` on the ``loss_steps``
+stream. Register changes were passed with ``--set``. The Farrow rows ran a
+probe built from a copy of the model whose ``farrow_sample`` evaluates a
+least-squares cubic in floating point, rounded to 16 bits. That cubic keeps
+the Horner form and ``c1 = (c - b) - c2 - c3``, so it still passes through
+``b`` and ``c``, and its ``c3 = 0.2153 (d - a) + 0.6249 (b - c)`` and
+``c2 = 0.6699 a - 1.2663 b + 0.6085 c + 0.0240 d`` minimize the error over
+the band of roll-off 0.10 at 2.2 samples per symbol, weighted by the
+raised-cosine spectrum.
+
+.. list-table:: Loss with both loops
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Change
+     - 2.2 samples per symbol
+     - 4.0 samples per symbol
+   * - None (reset registers, mu = 1)
+     - 0.529 +- 0.025 dB
+     - 0.140 +- 0.016 dB
+   * - ``TLOOP`` for ``BLT`` = 1e-3 at each ratio
+     - 0.280 +- 0.013 dB
+     - 0.149 +- 0.015 dB
+   * - ``TLOOP`` for 5e-4, ``CLOOP`` 0x0FA807C4 (half bandwidth)
+     - 0.155 +- 0.009 dB
+     - 0.101 +- 0.012 dB
+   * - Designed Farrow, ``TLOOP`` for 1e-3
+     - 0.250 +- 0.012 dB
+     - 0.152 +- 0.015 dB
+   * - Mu = -1, reset ``TLOOP``
+     - 0.088 +- 0.007 dB
+     - 0.060 +- 0.010 dB
+   * - Mu = -1, ``TLOOP`` for 1e-3
+     - 0.085 +- 0.007 dB
+     - 0.060 +- 0.010 dB
+   * - Mu = 0, ``TLOOP`` for 1e-3
+     - 0.089 +- 0.007 dB
+     - 0.062 +- 0.010 dB
+   * - Mu = -1, ``TLOOP`` for 1e-3, designed Farrow, half ``CLOOP``
+     - 0.037 +- 0.006 dB
+     - 0.030 +- 0.009 dB
+
+``TLOOP`` for 2.5e-4 with a quarter of the ``CLOOP`` bandwidth was also
+run and rejected. Two of the eight carriers had not finished timing
+acquisition by symbol 8,000 and the 2.2 curve slipped 14 times.
+
+Under mu = -1 the hang-up disappears. On the stream of ``tgt-carrier-loss``
+from symbol 2,000, with only ``CFG.MU`` changed, the loss is
+0.093 +- 0.017 dB at 2.2 and 0.111 +- 0.018 dB at 4.0 samples per symbol
+without a slip, and the carrier that hung up under mu = 1 settles within
+500 symbols. The Farrow design gains 0.025 dB at 2.2 samples per symbol
+and nothing at 4.0, and half the carrier-loop bandwidth gains 0.025 and
+0.005 dB, but it also halves the acquisition bandwidth, which this
+measurement does not cover.
 
 Timing targets
 --------------

@@ -123,6 +123,7 @@ int main(int argc, char** argv) {
   std::string stream;
   std::string truth_path;
   std::string out;
+  std::string records;
   std::string filtered_path;
   std::string timing = "loop";
   std::string phase = "loop";
@@ -135,15 +136,16 @@ int main(int argc, char** argv) {
     else if (key == "--stream") stream = value;
     else if (key == "--truth") truth_path = value;
     else if (key == "--out") out = value;
+    else if (key == "--records") records = value;
     else if (key == "--filtered") filtered_path = value;
     else if (key == "--timing") timing = value;
     else if (key == "--phase") phase = value;
     else if (key == "--tail") tail = std::atoll(value.c_str());
   }
   const bool modes_known = (timing == "loop" || timing == "truth") && (phase == "loop" || phase == "truth");
-  if (regs.empty() || stream.empty() || truth_path.empty() || out.empty() || !modes_known) {
+  if (regs.empty() || stream.empty() || truth_path.empty() || (out.empty() && records.empty()) || !modes_known) {
     std::fprintf(stderr,
-                 "usage: pzl_loss_probe --regs F.regs --stream F.bin --truth F.txt --out F.txt"
+                 "usage: pzl_loss_probe --regs F.regs --stream F.bin --truth F.txt {--out F.txt | --records F.bin}"
                  " [--timing loop|truth] [--phase loop|truth] [--filtered F.bin]\n");
     return 2;
   }
@@ -219,28 +221,39 @@ int main(int argc, char** argv) {
     }
   }
 
-  FILE* output = std::fopen(out.c_str(), "w");
-  if (output == nullptr) {
-    std::fprintf(stderr, "cannot write %s\n", out.c_str());
+  // one line per symbol as pzl_probe writes it, or the same fields as seven 64-bit words
+  FILE* output = out.empty() ? nullptr : std::fopen(out.c_str(), "w");
+  FILE* binary = records.empty() ? nullptr : std::fopen(records.c_str(), "wb");
+  if ((!out.empty() && output == nullptr) || (!records.empty() && binary == nullptr)) {
+    std::fprintf(stderr, "cannot write %s\n", output == nullptr ? out.c_str() : records.c_str());
     return 2;
   }
-  std::fprintf(output, "# carrier symbol sample mu phase freq beat\n");
+  if (output != nullptr) std::fprintf(output, "# carrier symbol sample mu phase freq beat\n");
   for (int c = 0; c < carriers; ++c) {
     const std::vector<Symbol>& symbols = overrides.symbols[c];
     for (size_t k = 0; k < symbols.size(); ++k) {
       const Symbol& symbol = symbols[k];
       if (!symbol.sampled || !symbol.has_beat) continue;
-      std::fprintf(output, "%d %zu %lld %lld %lld %lld %016llx\n", c, k, static_cast<long long>(symbol.sample),
-                   static_cast<long long>(symbol.mu), static_cast<long long>(symbol.phase & 0xFFFFFFFF),
-                   static_cast<long long>(pzl::sign_extend(symbol.freq & 0xFFFFFFFF, 32)),
-                   static_cast<unsigned long long>(symbol.beat));
+      const int64_t phase = symbol.phase & 0xFFFFFFFF;
+      const int64_t freq = pzl::sign_extend(symbol.freq & 0xFFFFFFFF, 32);
+      if (output != nullptr) {
+        std::fprintf(output, "%d %zu %lld %lld %lld %lld %016llx\n", c, k, static_cast<long long>(symbol.sample),
+                     static_cast<long long>(symbol.mu), static_cast<long long>(phase),
+                     static_cast<long long>(freq), static_cast<unsigned long long>(symbol.beat));
+      }
+      if (binary != nullptr) {
+        const int64_t row[7] = {c, static_cast<int64_t>(k), symbol.sample, symbol.mu, phase, freq,
+                                static_cast<int64_t>(symbol.beat)};
+        std::fwrite(row, sizeof(row), 1, binary);
+      }
     }
     if (beats[c] > symbols.size()) {
       std::fprintf(stderr, "carrier %d: %zu beats for %zu symbols\n", c, beats[c], symbols.size());
       return 1;
     }
   }
-  std::fclose(output);
+  if (output != nullptr) std::fclose(output);
+  if (binary != nullptr) std::fclose(binary);
 
   // matched filter output of every run, per carrier a count and then I, Q pairs
   if (!filtered_path.empty()) {

@@ -87,6 +87,18 @@ def write_truth(base, sidecar):
     return path
 
 
+def read_records(path):
+    """Per carrier the arrays of truth.load_probe, from the binary records of the probe."""
+    table = np.fromfile(path, dtype=np.int64).reshape(-1, 7)
+    rows = {}
+    for carrier in np.unique(table[:, 0]):
+        part = table[table[:, 0] == carrier]
+        rows[int(carrier)] = {"symbol": part[:, 1], "sample": part[:, 2].astype(np.float64),
+                              "mu": part[:, 3].astype(np.float64), "phase": part[:, 4].astype(np.float64),
+                              "freq": part[:, 5].astype(np.float64), "beat": part[:, 6].view(np.uint64)}
+    return rows
+
+
 def read_filtered(path):
     rows = []
     with open(path, "rb") as handle:
@@ -201,13 +213,13 @@ def main():
 
     probes = {}
     for name, timing, phase in RUNS:
-        out = "%s.%s-%s.probe" % (base, timing, phase)
+        out = "%s.%s-%s.records" % (base, timing, phase)
         command = [os.path.abspath(args.probe), "--carriers", str(CARRIERS), "--regs", regs, "--stream",
-                   base + ".bin", "--truth", truth_path, "--out", out, "--timing", timing, "--phase", phase]
+                   base + ".bin", "--truth", truth_path, "--records", out, "--timing", timing, "--phase", phase]
         if name == "interpolator":
             command += ["--filtered", base + ".filtered"]
         subprocess.run(command, check=True)
-        probes[name] = truth.load_probe(out)
+        probes[name] = read_records(out)
     filtered = read_filtered(base + ".filtered")
 
     failures = []
@@ -231,10 +243,12 @@ def main():
             errors[name], turn, rotations, timing_slips = model_errors(params, probes[name][carrier], first, last)
             notes[name] = (turn, rotations, timing_slips)
 
-        # symbols present in every step
+        # a symbol missing under the timing loop is a timing slip, with true timing it is a fault
+        for name, timing, _ in RUNS:
+            missing = int(np.count_nonzero(errors[name] < 0))
+            if timing == "truth" and missing:
+                failures.append("carrier %d: %d symbols missing with true timing (%s)" % (carrier, missing, name))
         present = np.all(np.stack([errors[step] >= 0 for step in STEPS]), axis=0)
-        if np.count_nonzero(~present) > 10:
-            failures.append("carrier %d: %d symbols missing from a step" % (carrier, np.count_nonzero(~present)))
         count = int(np.count_nonzero(present))
         cells = []
         for step in STEPS:
