@@ -822,18 +822,19 @@ samples per symbol, as ``tgt-carrier-loss`` does, and 86 slips at 4.0. The
 slips are not carrier cycle slips. They occur with the true phase as well
 (71 slips), on the 14.25 dB carrier, whose timing error starts at -0.44
 symbol, stays near half a symbol for about 3,000 symbols, crosses it and
-settles only after about 4,000 symbols. This is a hang-up of the timing loop near
-half a symbol, where the mu = 1 S-curve at roll-off 0.10 is flat, and it
-falls into the window because ``TLOCK`` never rises at this roll-off with its
-reset value.
+settles only after about 4,000 symbols. This is a hang-up of the timing
+loop near half a symbol, where the mu = 1 S-curve at roll-off 0.10 is flat,
+and it falls into the window because ``TLOCK`` never rises at this roll-off
+with its reset value.
 
 Causes
 ~~~~~~
 
 The timing share comes from the self-noise of the original Gardner detector
 (mu = 1) at roll-off 0.10. Without noise (a noiseless copy of the scenario
-with 200,000 samples) and with the reset ``TLOOP``, the timing error is 0.026 symbol rms at 2.2 samples per symbol and 0.005 to
-0.015 at 4.0 under mu = 1, against 0.003 and 0.001 under mu = -1. At the
+with 200,000 samples) and with the reset ``TLOOP``, the timing error is
+0.026 symbol rms at 2.2 samples per symbol and 0.005 to 0.015 at 4.0 under
+mu = 1, against 0.003 and 0.001 under mu = -1. At the
 measurement points it is 0.032 to 0.034 symbol rms at 2.2 and 0.011 to
 0.018 at 4.0 under mu = 1, and 0.005 to 0.006 under mu = 0 and mu = -1,
 with a mean within 6e-4 symbol.
@@ -847,21 +848,55 @@ symbol rms.
 
 The interpolator share at 2.2 samples per symbol is the response of the
 cubic Lagrange filter near the band edge at 0.25 cycle per sample. The
-exact Lagrange cubic in floating point gives the same share (0.030 dB), so
-the word widths and rounding of the Farrow filter add nothing measurable.
-The matched filter, the derotator table and the demapper decisions add no
-measurable loss either.
+exact Lagrange cubic in floating point, with exact derotation and nearest
+point decisions, gives the same share (0.030 dB). The word widths and
+rounding of the Farrow filter, the derotator table and the demapper
+decisions therefore add nothing measurable, and the matched filter adds
+0.000 +- 0.001 dB.
 
-The carrier loop share follows its bandwidth. The reset ``CLOOP``
-(``B_L T`` about 0.004 for 8-PSK at the measured amplitude) leaves 0.75 to 1.0 degree rms of phase
-jitter, and half the bandwidth halves the share at 2.2 samples per symbol.
+The carrier loop share follows its bandwidth. The reset ``CLOOP`` gives
+``B_L T`` of about 0.004 for 8-PSK at the measured amplitude and leaves 0.75
+to 1.0 degree rms of phase jitter. Half the bandwidth halves the share at 2.2
+samples per symbol.
 
 Candidate changes
 ~~~~~~~~~~~~~~~~~
 
-Each row was measured with ``pzl_loss_steps.py`` on the ``loss_steps``
-stream. Register changes were passed with ``--set``. The Farrow rows ran a
-probe built from a copy of the model whose ``farrow_sample`` evaluates a
+Each row was measured with ``make tgt-loss-steps`` on the ``loss_steps``
+stream, with the register changes passed through ``LOSS_STEPS_ARGS`` as
+``--set`` options. The values for each ratio come from the gain formula of
+:doc:`datapath` at the measured on-time amplitude (about 8,000 at 2.2 and
+7,600 at 4.0 samples per symbol, with the reset ``AGC``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Setting
+     - 2.2 samples per symbol
+     - 4.0 samples per symbol
+   * - ``TLOOP``, mu = 1, ``BLT`` = 1e-3
+     - 0x10E106A5
+     - 0x0FE205A6
+   * - ``TLOOP``, mu = 1, ``BLT`` = 5e-4
+     - 0x12E107A5
+     - 0x11E206A6
+   * - ``TLOOP``, mu = 1, ``BLT`` = 2.5e-4
+     - 0x14E208A5
+     - 0x13E307A6
+   * - ``TLOOP``, mu = 0, ``BLT`` = 1e-3
+     - 0x10BA0689
+     - 0x0FB20583
+   * - ``TLOOP``, mu = -1, ``BLT`` = 1e-3
+     - 0x10CD0696
+     - 0x0FBA0588
+   * - ``CFG``, mu = 0 and mu = -1
+     - 0xAD and 0xB5
+     - 0x2D and 0x35
+
+Half the carrier-loop bandwidth is ``CLOOP`` = 0x0FA807C4 and a quarter is
+0x11A808C4. The Farrow rows pass ``--probe`` with a probe built from a copy
+of the model, outside the project, whose ``farrow_sample`` evaluates a
 least-squares cubic in floating point, rounded to 16 bits. That cubic keeps
 the Horner form and ``c1 = (c - b) - c2 - c3``, so it still passes through
 ``b`` and ``c``, and its ``c3 = 0.2153 (d - a) + 0.6249 (b - c)`` and
@@ -886,8 +921,8 @@ raised-cosine spectrum.
      - 0.155 +- 0.009 dB
      - 0.101 +- 0.012 dB
    * - Designed Farrow, ``TLOOP`` for 1e-3
-     - 0.250 +- 0.012 dB
-     - 0.152 +- 0.015 dB
+     - 0.254 +- 0.013 dB
+     - 0.154 +- 0.015 dB
    * - Mu = -1, reset ``TLOOP``
      - 0.088 +- 0.007 dB
      - 0.060 +- 0.010 dB
@@ -902,17 +937,19 @@ raised-cosine spectrum.
      - 0.030 +- 0.009 dB
 
 ``TLOOP`` for 2.5e-4 with a quarter of the ``CLOOP`` bandwidth was also
-run and rejected. Two of the eight carriers had not finished timing
-acquisition by symbol 8,000 and the 2.2 curve slipped 14 times.
+run and rejected. At symbol 8,000 the timing error of three of the eight
+carriers was still 0.07 to 0.13 symbol, two carriers had slipped symbols
+during acquisition, and the 2.2 curve slipped 14 times with both loops.
 
 Under mu = -1 the hang-up disappears. On the stream of ``tgt-carrier-loss``
 from symbol 2,000, with only ``CFG.MU`` changed, the loss is
 0.093 +- 0.017 dB at 2.2 and 0.111 +- 0.018 dB at 4.0 samples per symbol
-without a slip, and the carrier that hung up under mu = 1 settles within
-500 symbols. The Farrow design gains 0.025 dB at 2.2 samples per symbol
-and nothing at 4.0, and half the carrier-loop bandwidth gains 0.025 and
-0.005 dB, but it also halves the acquisition bandwidth, which this
-measurement does not cover.
+without a slip. The carrier that hung up under mu = 1 reaches the true
+timing within 1,000 symbols, overshoots by at most 0.08 symbol in 500-symbol
+means and settles by symbol 3,000. The Farrow design gains
+0.025 dB at 2.2 samples per symbol and nothing at 4.0. Half the
+carrier-loop bandwidth gains 0.025 and 0.005 dB, but it also halves the
+acquisition bandwidth, which this measurement does not cover.
 
 Timing targets
 --------------
