@@ -342,7 +342,7 @@ struct CarrierState {
   std::deque<uint64_t> published;
 };
 
-// overrides for measurement probes; the model itself never installs one
+// overrides for measurement probes, never installed by the model itself
 class ProbeHooks {
  public:
   virtual ~ProbeHooks() = default;
@@ -389,6 +389,7 @@ class Model {
 
   // read-only view of a carrier's datapath state for debug probes
   const CarrierState& carrier_state(int carrier) const { return carriers_[carrier]; }
+  // a flush works on a copy that calls the same hooks, so a probe with hooks must not flush
   void set_probe_hooks(ProbeHooks* hooks) { hooks_ = hooks; }
 
   // datapath pieces, public for the self-checks
