@@ -752,21 +752,24 @@ writes exactly the rows of ``pzl_probe``.
      - The model without overrides
 
 The scenario ``loss_steps`` has the carriers of ``loss_8psk`` (8-PSK,
-roll-off 0.10, mu = 1, reset coefficient sets 1 and 5, reset loop
-registers, four carriers at 12.75 to 14.25 dB for each ratio) with 640,000
-samples per carrier. Symbols are counted from symbol 8,000, the lock-time
-limit, to the end of the stream, which gives 282,624 symbols per point at
-2.2 samples per symbol and 151,552 at 4.0 (900 to 5,300 errors per point).
-Every step sees the same symbols with the same noise. The Es/N0 at a symbol
-error rate of 1e-2 comes from a straight-line fit of ``log10(SER)`` over the
-four points of a ratio, as in ``tgt-carrier-loss``. The uncertainty is the
-standard deviation over 200 bootstrap draws of 2,048-symbol blocks, drawn
-alike for every step, so the share of a step has its own, smaller
-uncertainty than the losses it is taken from. A slip is a change of the
-resolved rotation between 256-symbol blocks or a symbol index that is
-skipped or repeated. The target fails when the loss with both loops exceeds
-0.3 dB or when that step slips, and a symbol missing from a step with true
-timing is an error. A run takes about two minutes of one core.
+roll-off 0.10, mu = 1, reset coefficient sets 1 and 5, reset loop registers,
+four carriers at 12.75 to 14.25 dB for each ratio) with 640,000 samples per
+carrier. Symbols are counted from symbol 8,000, the lock-time limit, to the
+end of the stream, which gives 282,624 symbols per point at 2.2 samples per
+symbol and 151,552 at 4.0 (900 to 5,300 errors per point for the float
+receiver). Every step sees the same symbols with the same noise. The Es/N0
+at a symbol error rate of 1e-2 comes from a straight-line fit of
+``log10(SER)`` over the four points of a ratio, as in ``tgt-carrier-loss``.
+The uncertainty is the standard deviation over 200 bootstrap draws of
+2,048-symbol blocks, drawn alike for every step, so the share of a step has
+its own, smaller uncertainty than the losses it is taken from. Under mu = 1
+the timing error wanders over several hundred symbols, so the blocks are not
+fully independent and the uncertainty of the timing-loop rows may be
+understated. A slip is a change of the resolved rotation between 256-symbol
+blocks or a symbol index that is skipped or repeated. The target fails when
+the loss with both loops exceeds 0.3 dB or when that step slips, and a
+symbol missing from a step with true timing is an error. A run takes about
+two minutes of one core.
 
 ``LOSS_STEPS_ARGS`` passes options to ``pzl_loss_steps.py``.
 ``--set REG=VALUE`` replaces a per-carrier register on every carrier and
