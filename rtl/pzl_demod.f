@@ -9,6 +9,7 @@ rtl/pzl_ingress.v
 rtl/pzl_mf_rail.v
 rtl/pzl_mf.v
 rtl/pzl_interp_farrow.v
+rtl/pzl_interp_queue.v
 rtl/pzl_interp.v
 rtl/pzl_ted_lock.v
 rtl/pzl_ted_loop.v

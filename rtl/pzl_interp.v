@@ -41,15 +41,13 @@ module pzl_interp (
 
   localparam SLOT_W = $clog2(NUM_CARRIERS);
   localparam REG_W = 32;
-  localparam HIST_W = PZL_ITP_HIST * PZL_DATA_W;
-  localparam QUEUE_ENTRIES = NUM_CARRIERS * PZL_CORR_QUEUE;
-  localparam QUEUE_INDEX_W = SLOT_W + PZL_ITP_QUEUE_AW;
+  localparam HIST_W = PZL_ITP_HIST_W;
+  localparam FLAGS_W = 2;
   localparam MU_ROUND_W = PZL_ITP_FMU_W + 2;
   localparam TOKEN_W = 3 + SLOT_W + PZL_SCNT_W;
 
   localparam [PZL_SCNT_W-1:0] MARK_OFFSET = PZL_ITP_K_A[PZL_SCNT_W-1:0];
   localparam [PZL_ITP_FMU_W-1:0] MU_MAX = {PZL_ITP_FMU_W{1'b1}};
-  localparam [PZL_ITP_COUNT_W-1:0] QUEUE_FULL = PZL_CORR_QUEUE;
   localparam [NUM_CARRIERS-1:0] ONE_HOT_BASE = {{(NUM_CARRIERS - 1) {1'b0}}, 1'b1};
 
   input wire clk;
@@ -97,33 +95,49 @@ module pzl_interp (
 
   genvar carrier;
 
-  // per-carrier state
-  reg [PZL_STEP_W-1:0] nco_time[0:NUM_CARRIERS-1];
-  reg [NUM_CARRIERS-1:0] nco_ontime;
-  reg [NUM_CARRIERS-1:0] nco_first;
+  // Active configuration stays in flop rows. A direct apply can load every carrier in one
+  // cycle, and the shadows may change two cycles later, which a one-port array cannot take.
+  wire [NUM_CARRIERS-1:0] active_enable;
+  wire [PZL_STEP_W*NUM_CARRIERS-1:0] active_step;
   reg [NUM_CARRIERS-1:0] nco_marked;
-  reg [NUM_CARRIERS-1:0] active_enable;
-  reg [PZL_STEP_W-1:0] active_step[0:NUM_CARRIERS-1];
-  reg [PZL_STEP_W-1:0] corr_current[0:NUM_CARRIERS-1];
-  reg [HIST_W-1:0] hist_i[0:NUM_CARRIERS-1];
-  reg [HIST_W-1:0] hist_q[0:NUM_CARRIERS-1];
 
-  reg [PZL_STEP_W-1:0] queue_value[0:QUEUE_ENTRIES-1];
-  reg [PZL_SCNT_W-1:0] queue_target[0:QUEUE_ENTRIES-1];
-  reg [PZL_ITP_QUEUE_AW-1:0] queue_head[0:NUM_CARRIERS-1];
-  reg [PZL_ITP_COUNT_W-1:0] queue_count[0:NUM_CARRIERS-1];
+  // context word, read one cycle ahead and written back from s4
+  wire [PZL_ITP_CTX_W-1:0] context_s0;
+  wire [PZL_ITP_CTX_W-1:0] context_next_s4;
+  reg valid_s4;
+  reg [SLOT_W-1:0] slot_s4;
+
+  pzl_ram_1r1w #(
+      .WIDTH(PZL_ITP_CTX_W),
+      .DEPTH(NUM_CARRIERS)
+  ) u_context (
+      .clk    (clk),
+      .rd_en  (mf_pre_valid),
+      .rd_addr(mf_pre_slot),
+      .rd_data(context_s0),
+      .wr_en  (valid_s4),
+      .wr_addr(slot_s4),
+      .wr_data(context_next_s4)
+  );
+
+  // a first token starts from the initial state, so the word it reads is never used
+  wire [PZL_STEP_W-1:0] time_s0 =
+      mf_first ? PZL_ITP_T_FIRST : context_s0[PZL_ITP_CTX_TIME_LSB+:PZL_STEP_W];
+  wire [PZL_STEP_W-1:0] corr_state_s0 =
+      mf_first ? {PZL_STEP_W{1'b0}} : context_s0[PZL_ITP_CTX_CORR_LSB+:PZL_STEP_W];
+  wire [HIST_W-1:0] hist_i_s0 =
+      mf_first ? {HIST_W{1'b0}} : context_s0[PZL_ITP_CTX_HIST_I_LSB+:HIST_W];
+  wire [HIST_W-1:0] hist_q_s0 =
+      mf_first ? {HIST_W{1'b0}} : context_s0[PZL_ITP_CTX_HIST_Q_LSB+:HIST_W];
+  wire ontime_state_s0 = mf_first | context_s0[PZL_ITP_CTX_ONTIME_BIT];
+  wire first_state_s0 = mf_first | context_s0[PZL_ITP_CTX_FIRST_BIT];
 
   // strobe decision and commit mark
-  wire [PZL_STEP_W-1:0] time_s0 = mf_first ? PZL_ITP_T_FIRST : nco_time[mf_slot];
-  wire ontime_state_s0 = mf_first | nco_ontime[mf_slot];
-  wire first_state_s0 = mf_first | nco_first[mf_slot];
   wire time_below_one_s0 = time_s0[PZL_STEP_W-1:PZL_MU_W] == {PZL_ITP_INT_W{1'b0}};
   wire strobe_s0 = mf_valid & active_enable[mf_slot] & time_below_one_s0;
   wire ontime_s0 = strobe_s0 & ontime_state_s0;
   wire mark_s0 = ontime_s0 & ctx_pending[mf_slot] & ~nco_marked[mf_slot];
 
-  wire [NUM_CARRIERS-1:0] token_select_s0 =
-      mf_valid ? (ONE_HOT_BASE << mf_slot) : {NUM_CARRIERS{1'b0}};
   wire [NUM_CARRIERS-1:0] mark_select_s0 =
       mark_s0 ? (ONE_HOT_BASE << mf_slot) : {NUM_CARRIERS{1'b0}};
 
@@ -135,46 +149,47 @@ module pzl_interp (
   assign itp_applied_valid = mark_s0;
   assign itp_applied_slot = mf_slot;
 
+  // active rows and mark flags
   generate
     for (carrier = 0; carrier < NUM_CARRIERS; carrier = carrier + 1) begin : g_control
+      wire load;
+      wire row_clk;
+      reg enable_q;
+      reg [PZL_STEP_W-1:0] step_q;
+
+      assign load = ctx_direct_apply[carrier] | mark_select_s0[carrier];
+
+      pzl_clock_gate u_row_gate (
+          .clk        (clk),
+          .enable     (load),
+          .test_enable(1'b0),
+          .gated_clk  (row_clk)
+      );
+
+      always @(posedge row_clk or negedge rst_n) begin
+        if (!rst_n) begin
+          enable_q <= 1'b0;
+          step_q   <= PZL_STEP_RESET;
+        end else begin
+          enable_q <= ctx_shadow_cfg[carrier*REG_W+PZL_CFG_ENABLE_BIT];
+          step_q   <= ctx_shadow_step[carrier*PZL_STEP_W+:PZL_STEP_W];
+        end
+      end
+
+      assign active_enable[carrier] = enable_q;
+      assign active_step[carrier*PZL_STEP_W+:PZL_STEP_W] = step_q;
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          nco_ontime[carrier]    <= 1'b1;
-          nco_first[carrier]     <= 1'b1;
-          nco_marked[carrier]    <= 1'b0;
-          active_enable[carrier] <= 1'b0;
-          active_step[carrier]   <= PZL_STEP_RESET;
-        end else begin
-          if (token_select_s0[carrier]) begin
-            nco_ontime[carrier] <= ontime_state_s0 ^ strobe_s0;
-            nco_first[carrier]  <= first_state_s0 & ~strobe_s0;
-          end
-
-          if (!ctx_pending[carrier]) begin
-            nco_marked[carrier] <= 1'b0;
-          end else if (mark_select_s0[carrier]) begin
-            nco_marked[carrier] <= 1'b1;
-          end
-
-          if (ctx_direct_apply[carrier] || mark_select_s0[carrier]) begin
-            active_enable[carrier] <= ctx_shadow_cfg[carrier*REG_W+PZL_CFG_ENABLE_BIT];
-            active_step[carrier]   <= ctx_shadow_step[carrier*PZL_STEP_W+:PZL_STEP_W];
-          end
+          nco_marked[carrier] <= 1'b0;
+        end else if (!ctx_pending[carrier]) begin
+          nco_marked[carrier] <= 1'b0;
+        end else if (mark_select_s0[carrier]) begin
+          nco_marked[carrier] <= 1'b1;
         end
       end
     end
   endgenerate
-
-  // sample history
-  wire [HIST_W-1:0] hist_i_s0 = mf_first ? {HIST_W{1'b0}} : hist_i[mf_slot];
-  wire [HIST_W-1:0] hist_q_s0 = mf_first ? {HIST_W{1'b0}} : hist_q[mf_slot];
-
-  always @(posedge clk) begin
-    if (mf_valid) begin
-      hist_i[mf_slot] <= {hist_i_s0[HIST_W-PZL_DATA_W-1:0], mf_i};
-      hist_q[mf_slot] <= {hist_q_s0[HIST_W-PZL_DATA_W-1:0], mf_q};
-    end
-  end
 
   // stage 1 registers
   reg valid_s1;
@@ -183,6 +198,9 @@ module pzl_interp (
   reg first_s1;
   reg [PZL_SCNT_W-1:0] scnt_s1;
   reg [PZL_STEP_W-1:0] time_s1;
+  reg [PZL_STEP_W-1:0] corr_state_s1;
+  reg ontime_next_s1;
+  reg first_next_s1;
   reg [TOKEN_W-1:0] token_s1;
   reg signed [PZL_DATA_W-1:0] sample_a_i_s1;
   reg signed [PZL_DATA_W-1:0] sample_b_i_s1;
@@ -203,103 +221,70 @@ module pzl_interp (
     end
   end
 
+  wire clk_s1;
+
+  pzl_clock_gate u_gate_s1 (
+      .clk        (clk),
+      .enable     (mf_valid),
+      .test_enable(1'b0),
+      .gated_clk  (clk_s1)
+  );
+
+  // the three newest samples are the history written back, so they load on every token
+  always @(posedge clk_s1) begin
+    slot_s1        <= mf_slot;
+    first_s1       <= mf_first;
+    scnt_s1        <= mf_scnt;
+    time_s1        <= time_s0;
+    corr_state_s1  <= corr_state_s0;
+    ontime_next_s1 <= ontime_state_s0 ^ strobe_s0;
+    first_next_s1  <= first_state_s0 & ~strobe_s0;
+    token_s1       <= {ontime_s0, strobe_s0 & first_state_s0, mark_s0, mf_slot, mf_scnt};
+    sample_b_i_s1  <= hist_i_s0[2*PZL_DATA_W-1-:PZL_DATA_W];
+    sample_c_i_s1  <= hist_i_s0[PZL_DATA_W-1:0];
+    sample_d_i_s1  <= mf_i;
+    sample_b_q_s1  <= hist_q_s0[2*PZL_DATA_W-1-:PZL_DATA_W];
+    sample_c_q_s1  <= hist_q_s0[PZL_DATA_W-1:0];
+    sample_d_q_s1  <= mf_q;
+  end
+
   always @(posedge clk) begin
-    if (mf_valid) begin
-      slot_s1  <= mf_slot;
-      first_s1 <= mf_first;
-      scnt_s1  <= mf_scnt;
-      time_s1  <= time_s0;
-      token_s1 <= {ontime_s0, strobe_s0 & first_state_s0, mark_s0, mf_slot, mf_scnt};
-    end
     if (strobe_s0) begin
       sample_a_i_s1 <= hist_i_s0[HIST_W-1-:PZL_DATA_W];
-      sample_b_i_s1 <= hist_i_s0[2*PZL_DATA_W-1-:PZL_DATA_W];
-      sample_c_i_s1 <= hist_i_s0[PZL_DATA_W-1:0];
-      sample_d_i_s1 <= mf_i;
       sample_a_q_s1 <= hist_q_s0[HIST_W-1-:PZL_DATA_W];
-      sample_b_q_s1 <= hist_q_s0[2*PZL_DATA_W-1-:PZL_DATA_W];
-      sample_c_q_s1 <= hist_q_s0[PZL_DATA_W-1:0];
-      sample_d_q_s1 <= mf_q;
     end
   end
 
-  // correction input register
-  reg corr_push_valid;
-  reg [SLOT_W-1:0] corr_push_slot;
-  reg [PZL_STEP_W-1:0] corr_push_value;
-  reg [PZL_SCNT_W-1:0] corr_push_target;
+  wire [2*HIST_W-1:0] hist_next_s1 = {
+    sample_b_q_s1, sample_c_q_s1, sample_d_q_s1, sample_b_i_s1, sample_c_i_s1, sample_d_i_s1
+  };
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      corr_push_valid <= 1'b0;
-    end else begin
-      corr_push_valid <= ted_corr_valid;
-    end
-  end
+  // correction queue
+  wire queue_hit_s1;
+  wire [PZL_STEP_W-1:0] head_value_s1;
 
-  always @(posedge clk) begin
-    if (ted_corr_valid) begin
-      corr_push_slot   <= ted_corr_slot;
-      corr_push_value  <= ted_corr_value;
-      corr_push_target <= ted_corr_target;
-    end
-  end
+  pzl_interp_queue #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_queue (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ted_corr_valid (ted_corr_valid),
+      .ted_corr_slot  (ted_corr_slot),
+      .ted_corr_value (ted_corr_value),
+      .ted_corr_target(ted_corr_target),
+      .valid_s0       (mf_valid),
+      .slot_s0        (mf_slot),
+      .first_s0       (mf_first),
+      .valid_s1       (valid_s1),
+      .slot_s1        (slot_s1),
+      .first_s1       (first_s1),
+      .scnt_s1        (scnt_s1),
+      .hit_s1         (queue_hit_s1),
+      .head_value_s1  (head_value_s1)
+  );
 
-  // queue append
-  wire [PZL_ITP_COUNT_W-1:0] push_count = queue_count[corr_push_slot];
-  wire push_full = push_count == QUEUE_FULL;
-  wire push_accept = corr_push_valid & ~push_full;
-  wire [PZL_ITP_QUEUE_AW-1:0] push_tail =
-      queue_head[corr_push_slot] + push_count[PZL_ITP_QUEUE_AW-1:0];
-  wire [QUEUE_INDEX_W-1:0] push_index = {corr_push_slot, push_tail};
-  wire [NUM_CARRIERS-1:0] push_select =
-      push_accept ? (ONE_HOT_BASE << corr_push_slot) : {NUM_CARRIERS{1'b0}};
-
-  always @(posedge clk) begin
-    if (push_accept) begin
-      queue_value[push_index]  <= corr_push_value;
-      queue_target[push_index] <= corr_push_target;
-    end
-  end
-
-  // queue head at the sample's count
-  wire [QUEUE_INDEX_W-1:0] head_index_s1 = {slot_s1, queue_head[slot_s1]};
-  wire [PZL_STEP_W-1:0] head_value_s1 = queue_value[head_index_s1];
-  wire queue_nonempty_s1 = queue_count[slot_s1] != {PZL_ITP_COUNT_W{1'b0}};
-  wire queue_hit_s1 =
-      valid_s1 & ~first_s1 & queue_nonempty_s1 & (queue_target[head_index_s1] == scnt_s1);
-  wire [PZL_STEP_W-1:0] corr_s1 =
-      first_s1 ? {PZL_STEP_W{1'b0}} : (queue_hit_s1 ? head_value_s1 : corr_current[slot_s1]);
-  wire [NUM_CARRIERS-1:0] pop_select =
-      queue_hit_s1 ? (ONE_HOT_BASE << slot_s1) : {NUM_CARRIERS{1'b0}};
-  wire [NUM_CARRIERS-1:0] clear_select =
-      (valid_s1 & first_s1) ? (ONE_HOT_BASE << slot_s1) : {NUM_CARRIERS{1'b0}};
-
-  generate
-    for (carrier = 0; carrier < NUM_CARRIERS; carrier = carrier + 1) begin : g_queue
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          queue_head[carrier]   <= {PZL_ITP_QUEUE_AW{1'b0}};
-          queue_count[carrier]  <= {PZL_ITP_COUNT_W{1'b0}};
-          corr_current[carrier] <= {PZL_STEP_W{1'b0}};
-        end else if (clear_select[carrier]) begin
-          queue_head[carrier]   <= {PZL_ITP_QUEUE_AW{1'b0}};
-          queue_count[carrier]  <= {PZL_ITP_COUNT_W{1'b0}};
-          corr_current[carrier] <= {PZL_STEP_W{1'b0}};
-        end else begin
-          if (pop_select[carrier]) begin
-            queue_head[carrier]   <= queue_head[carrier] + 1'b1;
-            corr_current[carrier] <= head_value_s1;
-          end
-          if (push_select[carrier] && !pop_select[carrier]) begin
-            queue_count[carrier] <= queue_count[carrier] + 1'b1;
-          end else if (pop_select[carrier] && !push_select[carrier]) begin
-            queue_count[carrier] <= queue_count[carrier] - 1'b1;
-          end
-        end
-      end
-    end
-  endgenerate
+  // a first token never hits, and its stored correction is already zero
+  wire [PZL_STEP_W-1:0] corr_s1 = queue_hit_s1 ? head_value_s1 : corr_state_s1;
 
   // round mu for the farrow multipliers
   wire [MU_ROUND_W-1:0] mu_inc_s1 = {1'b0, time_s1[PZL_MU_W-1:PZL_ITP_MU_DROP]} + 1'b1;
@@ -312,23 +297,37 @@ module pzl_interp (
   reg [PZL_STEP_W-1:0] time_s2;
   reg [PZL_STEP_W-1:0] step_s2;
   reg [PZL_STEP_W-1:0] corr_s2;
+  reg [FLAGS_W-1:0] flags_s2;
+  reg [2*HIST_W-1:0] hist_s2;
   reg [PZL_ITP_FMU_W-1:0] mu_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s2  <= 1'b0;
+      valid_s2 <= 1'b0;
     end else begin
-      valid_s2  <= valid_s1;
+      valid_s2 <= valid_s1;
     end
   end
 
+  wire clk_s2;
+
+  pzl_clock_gate u_gate_s2 (
+      .clk        (clk),
+      .enable     (valid_s1),
+      .test_enable(1'b0),
+      .gated_clk  (clk_s2)
+  );
+
+  always @(posedge clk_s2) begin
+    slot_s2  <= slot_s1;
+    time_s2  <= time_s1;
+    step_s2  <= active_step[slot_s1*PZL_STEP_W+:PZL_STEP_W];
+    corr_s2  <= corr_s1;
+    flags_s2 <= {first_next_s1, ontime_next_s1};
+    hist_s2  <= hist_next_s1;
+  end
+
   always @(posedge clk) begin
-    if (valid_s1) begin
-      slot_s2 <= slot_s1;
-      time_s2 <= time_s1;
-      step_s2 <= active_step[slot_s1];
-      corr_s2 <= corr_s1;
-    end
     if (strobe_s1) begin
       mu_s2 <= mu_round_s1;
     end
@@ -343,29 +342,41 @@ module pzl_interp (
   reg [PZL_STEP_W-1:0] time_s3;
   reg [PZL_ITP_HALF_W:0] sum_low_s3;
   reg [PZL_ITP_HALF_W-1:0] step_high_s3;
-  reg [PZL_ITP_HALF_W-1:0] corr_high_s3;
+  reg [PZL_STEP_W-1:0] corr_s3;
+  reg [FLAGS_W-1:0] flags_s3;
+  reg [2*HIST_W-1:0] hist_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s3  <= 1'b0;
+      valid_s3 <= 1'b0;
     end else begin
-      valid_s3  <= valid_s2;
+      valid_s3 <= valid_s2;
     end
   end
 
-  always @(posedge clk) begin
-    if (valid_s2) begin
-      slot_s3      <= slot_s2;
-      time_s3      <= time_s2;
-      sum_low_s3   <= sum_low_s2;
-      step_high_s3 <= step_s2[PZL_STEP_W-1:PZL_ITP_HALF_W];
-      corr_high_s3 <= corr_s2[PZL_STEP_W-1:PZL_ITP_HALF_W];
-    end
+  wire clk_s3;
+
+  pzl_clock_gate u_gate_s3 (
+      .clk        (clk),
+      .enable     (valid_s2),
+      .test_enable(1'b0),
+      .gated_clk  (clk_s3)
+  );
+
+  always @(posedge clk_s3) begin
+    slot_s3      <= slot_s2;
+    time_s3      <= time_s2;
+    sum_low_s3   <= sum_low_s2;
+    step_high_s3 <= step_s2[PZL_STEP_W-1:PZL_ITP_HALF_W];
+    corr_s3      <= corr_s2;
+    flags_s3     <= flags_s2;
+    hist_s3      <= hist_s2;
   end
 
   // high half and clamp of W to [1, 4)
   localparam SUM_HIGH_W = PZL_ITP_SUM_W - PZL_ITP_HALF_W;
 
+  wire [PZL_ITP_HALF_W-1:0] corr_high_s3 = corr_s3[PZL_STEP_W-1:PZL_ITP_HALF_W];
   wire [SUM_HIGH_W-1:0] sum_high_s3 =
       {2'b00, step_high_s3} + {{2{corr_high_s3[PZL_ITP_HALF_W-1]}}, corr_high_s3} +
       {{(SUM_HIGH_W - 1) {1'b0}}, sum_low_s3[PZL_ITP_HALF_W]};
@@ -377,25 +388,36 @@ module pzl_interp (
   wire [PZL_STEP_W-1:0] width_s3 =
       sum_below_s3 ? PZL_ITP_ONE : (sum_above_s3 ? PZL_ITP_W_MAX : sum_s3[PZL_STEP_W-1:0]);
 
-  reg valid_s4;
-  reg [SLOT_W-1:0] slot_s4;
   reg [PZL_STEP_W-1:0] time_s4;
   reg [PZL_STEP_W-1:0] width_s4;
+  reg [PZL_STEP_W-1:0] corr_s4;
+  reg [FLAGS_W-1:0] flags_s4;
+  reg [2*HIST_W-1:0] hist_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s4  <= 1'b0;
+      valid_s4 <= 1'b0;
     end else begin
-      valid_s4  <= valid_s3;
+      valid_s4 <= valid_s3;
     end
   end
 
-  always @(posedge clk) begin
-    if (valid_s3) begin
-      slot_s4  <= slot_s3;
-      time_s4  <= time_s3;
-      width_s4 <= width_s3;
-    end
+  wire clk_s4;
+
+  pzl_clock_gate u_gate_s4 (
+      .clk        (clk),
+      .enable     (valid_s3),
+      .test_enable(1'b0),
+      .gated_clk  (clk_s4)
+  );
+
+  always @(posedge clk_s4) begin
+    slot_s4  <= slot_s3;
+    time_s4  <= time_s3;
+    width_s4 <= width_s3;
+    corr_s4  <= corr_s3;
+    flags_s4 <= flags_s3;
+    hist_s4  <= hist_s3;
   end
 
   // nco write-back, a disabled carrier keeps ticking
@@ -405,20 +427,7 @@ module pzl_interp (
   wire [PZL_STEP_W-1:0] time_next_s4 =
       tick_s4 ? (width_s4 + mu_minus_one_s4) : {time_int_s4, time_s4[PZL_MU_W-1:0]};
 
-  wire [NUM_CARRIERS-1:0] write_select_s4 =
-      valid_s4 ? (ONE_HOT_BASE << slot_s4) : {NUM_CARRIERS{1'b0}};
-
-  generate
-    for (carrier = 0; carrier < NUM_CARRIERS; carrier = carrier + 1) begin : g_time
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          nco_time[carrier] <= PZL_ITP_T_FIRST;
-        end else if (write_select_s4[carrier]) begin
-          nco_time[carrier] <= time_next_s4;
-        end
-      end
-    end
-  endgenerate
+  assign context_next_s4 = {flags_s4, hist_s4, corr_s4, time_next_s4};
 
   // token delay to the output
   reg [PZL_ITP_LAT:2] strobe_pipe;

@@ -3,6 +3,8 @@ module pzl_interp_checker #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic mf_pre_valid,
+    input logic [$clog2(NUM_CARRIERS)-1:0] mf_pre_slot,
     input logic mf_valid,
     input logic [$clog2(NUM_CARRIERS)-1:0] mf_slot,
     input logic mf_first,
@@ -29,6 +31,7 @@ module pzl_interp_checker #(
     input logic queue_hit_s1,
     input logic [7:0] head_target_s1,
     input logic valid_s4,
+    input logic [$clog2(NUM_CARRIERS)-1:0] slot_s4,
     input logic [31:0] width_s4,
     input logic corr_push_valid,
     input logic [$clog2(NUM_CARRIERS)-1:0] corr_push_slot,
@@ -94,6 +97,42 @@ module pzl_interp_checker #(
       end
     end
   end
+
+  // context word and queue head in flight between read and write-back
+  logic [NUM_CARRIERS-1:0] context_open;
+  logic [NUM_CARRIERS-1:0] head_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      context_open <= '0;
+      head_open    <= '0;
+    end else begin
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        if (mf_pre_valid && mf_pre_slot == SLOT_W'(carrier)) begin
+          context_open[carrier] <= 1'b1;
+        end else if (valid_s4 && slot_s4 == SLOT_W'(carrier)) begin
+          context_open[carrier] <= 1'b0;
+        end
+        if (mf_valid && mf_slot == SLOT_W'(carrier)) begin
+          head_open[carrier] <= 1'b1;
+        end else if (valid_s1 && slot_s1 == SLOT_W'(carrier)) begin
+          head_open[carrier] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  property context_written_before_read;
+    @(posedge clk) disable iff (!rst_n) mf_pre_valid |-> !context_open[mf_pre_slot];
+  endproperty
+  assert property (context_written_before_read)
+  else $error("pzl_interp: context of carrier %0d read before its write-back", mf_pre_slot);
+
+  property head_written_before_read;
+    @(posedge clk) disable iff (!rst_n) mf_valid |-> !head_open[mf_slot];
+  endproperty
+  assert property (head_written_before_read)
+  else $error("pzl_interp: queue head of carrier %0d read before its update", mf_slot);
 
   // same-carrier spacing at the read-modify-write
   property token_spacing;
@@ -220,6 +259,8 @@ bind pzl_interp pzl_interp_checker #(
 ) u_pzl_interp_checker (
     .clk              (clk),
     .rst_n            (rst_n),
+    .mf_pre_valid     (mf_pre_valid),
+    .mf_pre_slot      (mf_pre_slot),
     .mf_valid         (mf_valid),
     .mf_slot          (mf_slot),
     .mf_first         (mf_first),
@@ -242,13 +283,14 @@ bind pzl_interp pzl_interp_checker #(
     .slot_s1          (slot_s1),
     .scnt_s1          (scnt_s1),
     .time_s1          (time_s1),
-    .queue_nonempty_s1(queue_nonempty_s1),
+    .queue_nonempty_s1(u_queue.nonempty_s1),
     .queue_hit_s1     (queue_hit_s1),
-    .head_target_s1   (queue_target[head_index_s1]),
+    .head_target_s1   (u_queue.head_target_s1),
     .valid_s4         (valid_s4),
+    .slot_s4          (slot_s4),
     .width_s4         (width_s4),
-    .corr_push_valid  (corr_push_valid),
-    .corr_push_slot   (corr_push_slot),
-    .corr_push_target (corr_push_target),
-    .push_full        (push_full)
+    .corr_push_valid  (u_queue.push_valid),
+    .corr_push_slot   (u_queue.push_slot),
+    .corr_push_target (u_queue.push_target),
+    .push_full        (u_queue.push_full)
 );

@@ -28,3 +28,16 @@ localparam PZL_ITP_HIST       = 3;
 localparam PZL_ITP_LAT  = 10;
 localparam PZL_ITP_K_A  = PZL_MARK_LEAD / NUM_CARRIERS + 1;
 localparam PZL_ITP_L_T  = (48 + NUM_CARRIERS - 1) / NUM_CARRIERS;
+
+// context word, one per carrier
+localparam PZL_ITP_HIST_W         = PZL_ITP_HIST * PZL_DATA_W;
+localparam PZL_ITP_CTX_TIME_LSB   = 0;
+localparam PZL_ITP_CTX_CORR_LSB   = PZL_ITP_CTX_TIME_LSB + PZL_STEP_W;
+localparam PZL_ITP_CTX_HIST_I_LSB = PZL_ITP_CTX_CORR_LSB + PZL_STEP_W;
+localparam PZL_ITP_CTX_HIST_Q_LSB = PZL_ITP_CTX_HIST_I_LSB + PZL_ITP_HIST_W;
+localparam PZL_ITP_CTX_ONTIME_BIT = PZL_ITP_CTX_HIST_Q_LSB + PZL_ITP_HIST_W;
+localparam PZL_ITP_CTX_FIRST_BIT  = PZL_ITP_CTX_ONTIME_BIT + 1;
+localparam PZL_ITP_CTX_W          = PZL_ITP_CTX_FIRST_BIT + 1;
+
+// correction queue entry, target above value
+localparam PZL_ITP_ENTRY_W = PZL_SCNT_W + PZL_STEP_W;

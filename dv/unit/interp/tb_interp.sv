@@ -25,6 +25,13 @@ module tb_interp;
 
   always #1 clk = ~clk;
 
+  // the token is prepared one cycle before it reaches the interpolator
+  reg next_valid;
+  reg [SLOT_W-1:0] next_slot;
+  reg next_first;
+  reg [PZL_SCNT_W-1:0] next_scnt;
+  reg signed [PZL_DATA_W-1:0] next_i;
+  reg signed [PZL_DATA_W-1:0] next_q;
   reg mf_valid;
   reg [SLOT_W-1:0] mf_slot;
   reg mf_first;
@@ -59,6 +66,8 @@ module tb_interp;
   ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
+      .mf_pre_valid     (next_valid),
+      .mf_pre_slot      (next_slot),
       .mf_valid         (mf_valid),
       .mf_slot          (mf_slot),
       .mf_first         (mf_first),
@@ -73,6 +82,8 @@ module tb_interp;
       .ted_corr_slot    (ted_corr_slot),
       .ted_corr_value   (ted_corr_value),
       .ted_corr_target  (ted_corr_target),
+      .itp_pre_valid    (),
+      .itp_pre_slot     (),
       .itp_valid        (itp_valid),
       .itp_slot         (itp_slot),
       .itp_first        (itp_first),
@@ -206,6 +217,17 @@ module tb_interp;
     end
   end
 
+  always @(posedge clk) begin
+    if (rst_n) begin
+      mf_valid <= next_valid;
+      mf_slot  <= next_slot;
+      mf_first <= next_first;
+      mf_scnt  <= next_scnt;
+      mf_i     <= next_i;
+      mf_q     <= next_q;
+    end
+  end
+
   // drive the next cycle
   always @(posedge clk) begin
     int carrier;
@@ -289,14 +311,14 @@ module tb_interp;
         token = ingress_enable[carrier];
         if (!token) pending_fall[carrier] = cycle + 1 + PZL_DRAIN_CYCLES;
       end
-      mf_valid <= token;
-      mf_slot  <= SLOT_W'(carrier);
+      next_valid <= token;
+      next_slot  <= SLOT_W'(carrier);
       if (token) begin
         last_token_cycle = cycle + 1;
-        mf_first <= ingress_first[carrier];
-        mf_scnt  <= ingress_scnt[carrier];
-        mf_i     <= random_sample(carrier, 1'b0);
-        mf_q     <= random_sample(carrier, 1'b1);
+        next_first <= ingress_first[carrier];
+        next_scnt  <= ingress_scnt[carrier];
+        next_i     <= random_sample(carrier, 1'b0);
+        next_q     <= random_sample(carrier, 1'b1);
         tone_phase[carrier] += tone_rate[carrier];
         ingress_first[carrier] = 1'b0;
         ingress_scnt[carrier]++;
@@ -330,6 +352,12 @@ module tb_interp;
     log_file = $fopen(log_name, "w");
     $fwrite(log_file, "N %0d %0d %0d %0d\n", NUM_CARRIERS, PZL_ITP_LAT, PZL_ITP_K_A, PZL_ITP_L_T);
 
+    next_valid = 1'b0;
+    next_slot = '0;
+    next_first = 1'b0;
+    next_scnt = '0;
+    next_i = '0;
+    next_q = '0;
     mf_valid = 1'b0;
     mf_slot = '0;
     mf_first = 1'b0;

@@ -1,8 +1,12 @@
 UNIT_INTERP_DIR   := dv/unit/interp
 UNIT_INTERP_BUILD := build/unit-interp
-UNIT_INTERP_RTL   := rtl/pzl_interp_farrow.v rtl/pzl_interp.v
-UNIT_INTERP_SRC   := $(UNIT_INTERP_RTL) dv/checkers/pzl_interp_checker.sv $(UNIT_INTERP_DIR)/tb_interp.sv
-UNIT_INTERP_FLAGS := --binary --timing --assert -O2 -j 2 -Irtl/include \
+UNIT_INTERP_RTL   := rtl/pzl_interp_farrow.v rtl/pzl_interp_queue.v rtl/pzl_interp.v \
+                     rtl/pzl_ram_1r1w.v rtl/pzl_clock_gate.v
+UNIT_INTERP_TECH  := dv/tech/fakeregfile_32x46.v dv/tech/fakeregfile_64x64.v \
+                     dv/tech/fakeregfile_128x64.v
+UNIT_INTERP_SRC   := $(UNIT_INTERP_RTL) $(UNIT_INTERP_TECH) dv/checkers/pzl_shared_checkers.sv \
+                     dv/checkers/pzl_interp_checker.sv $(UNIT_INTERP_DIR)/tb_interp.sv
+UNIT_INTERP_FLAGS := --binary --timing --assert -O2 -j 2 -Irtl/include rtl/lint_waivers.vlt \
                      -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC --top-module tb_interp
 
 # seed, cycles and active carriers of each run
@@ -12,8 +16,8 @@ UNIT_INTERP_RUNS_N32 := 4:150000:32 5:100000:12
 .PHONY: unit-interp unit-interp-lint
 
 unit-interp-lint:
-	verilator --lint-only -Wall -Wno-UNUSEDPARAM -Irtl/include -GNUM_CARRIERS=8 --top-module pzl_interp $(UNIT_INTERP_RTL)
-	verilator --lint-only -Wall -Wno-UNUSEDPARAM -Irtl/include -GNUM_CARRIERS=32 --top-module pzl_interp $(UNIT_INTERP_RTL)
+	verilator --lint-only -Wall -Wno-UNUSEDPARAM -Irtl/include -GNUM_CARRIERS=8 --top-module pzl_interp rtl/lint_waivers.vlt $(UNIT_INTERP_RTL) $(UNIT_INTERP_TECH)
+	verilator --lint-only -Wall -Wno-UNUSEDPARAM -Irtl/include -GNUM_CARRIERS=32 --top-module pzl_interp rtl/lint_waivers.vlt $(UNIT_INTERP_RTL) $(UNIT_INTERP_TECH)
 
 $(UNIT_INTERP_BUILD)/n%/Vtb_interp: $(UNIT_INTERP_SRC) rtl/include/pzl_defs.vh rtl/include/pzl_interp_defs.vh
 	@mkdir -p $(UNIT_INTERP_BUILD)/n$*
