@@ -63,8 +63,9 @@ Per-carrier state
      - kept
      - The pending commit has been marked
 
-Reset sets ``T``, ``ONTIME``, ``FIRST``, ``CORR``, ``MARKED`` and the queue as on
-first, ``ENABLE`` to 0 and ``STEP`` to the register reset value. A token with
+Reset empties the queue and sets ``MARKED`` and ``ENABLE`` to 0 and ``STEP``
+to the register reset value. ``T``, ``ONTIME``, ``FIRST``, ``CORR`` and the
+history are not reset, because every carrier's first token starts them. A token with
 ``mf_first`` set loads the first values before it is processed, so only the
 states marked "kept" survive a disable and the following enable.
 
@@ -221,7 +222,82 @@ is the order of their samples.
      - ``mark``, the carrier
 
 The mark and the apply report are decoded from the input token and the
-registered state in the same cycle, so they have no register between
-``mf_*`` and the ingress. The state of a carrier is read in cycle ``s`` and
-written back by the edge that ends ``s + 4``, so the tokens of one carrier
-must be at least five cycles apart, which the slot order guarantees.
+stored state in the same cycle, so they have no register between ``mf_*``
+and the ingress.
+
+Storage
+~~~~~~~
+
+The loop state of a carrier is one context word in a ``pzl_ram_1r1w`` array
+(``u_context``). The correction queue is a second array (``u_queue.u_entries``)
+that only the detector's correction return writes. Everything else that is
+kept per carrier is in flop rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Array
+     - Word
+     - Large build (N = 32)
+     - Small build (N = 8)
+   * - ``u_context``
+     - 162 bits: ``T`` [31:0], ``CORR`` [63:32], ``x`` I rail [111:64],
+       ``x`` Q rail [159:112], ``ONTIME`` [160], ``FIRST`` [161]
+     - 32 x 162, four fakeregfile_32x46 tiles
+     - 8 x 162, flop rows
+   * - ``u_queue.u_entries``
+     - 40 bits: value [31:0], target [39:32], row ``4 c + index``
+     - 128 x 40, one fakeregfile_128x64 tile
+     - 32 x 40, flop rows
+
+The context word of a token's carrier is read with ``mf_pre_valid`` and
+``mf_pre_slot`` in cycle ``s - 1`` and is at the array output in cycle ``s``.
+It is written back by the edge that ends ``s + 4`` with the state after the
+NCO update, whether the sample produced an interpolant or not. The next
+token of the carrier reads in ``s + N - 1`` or later, so the write-back is
+two cycles inside the ``N - 2`` budget at ``N`` = 8 and needs no bypass. The
+sample history is carried from ``s + 1`` to ``s + 4`` for this write.
+
+A token with ``mf_first`` set uses the initial values and ignores the word it
+reads, and every other token reads the word that the carrier's previous
+token wrote. The context array therefore needs no valid bit, and no output
+depends on its power-up contents.
+
+Each carrier has a 3-bit head and a 3-bit tail pointer in flops, so the
+queue holds ``tail - head`` entries (modulo 8). An accepted correction is
+written at row ``tail`` and increments the tail. The head entry is read in
+cycle ``s`` and compared with the count in ``s + 1``, where a hit increments
+the head. A first token sets the head to the tail, which empties the queue
+without writing the array. Only rows between head and tail are read, so
+stale rows are never used.
+
+The head entry is read only when the queue holds an entry in cycle ``s``.
+A correction appended to an empty queue in cycle ``s`` is written to the
+row that the head points at, which a synchronous-read array cannot return
+in that cycle. That entry is taken from the push register instead
+(``bypass_s1``). This is the only bypass of the unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 58
+
+   * - Flop rows per carrier
+     - Width
+     - Reason
+   * - ``STEP``, ``ENABLE``
+     - 32 + 1
+     - ``ctx_direct_apply`` can load any number of carriers in one cycle,
+       and the shadows can change from the cycle after, which a one-port
+       array cannot take. Each row is clock-gated by its load
+   * - ``MARKED``
+     - 1
+     - Cleared in every cycle in which ``ctx_pending[c]`` is low
+   * - queue head, queue tail
+     - 3 + 3
+     - Owned by the NCO side and the push side, read by both in the same
+       cycle
+
+``pzl_interp_checker`` asserts that no context read of a carrier is issued
+between that carrier's previous read and its write-back, and that no queue
+head is read before the previous token of the carrier has updated it.

@@ -3,8 +3,10 @@ module pzl_interp_checker #(
 ) (
     input logic clk,
     input logic rst_n,
-    input logic mf_pre_valid,
-    input logic [$clog2(NUM_CARRIERS)-1:0] mf_pre_slot,
+    input logic context_read,
+    input logic [$clog2(NUM_CARRIERS)-1:0] context_read_slot,
+    input logic context_write,
+    input logic [$clog2(NUM_CARRIERS)-1:0] context_write_slot,
     input logic mf_valid,
     input logic [$clog2(NUM_CARRIERS)-1:0] mf_slot,
     input logic mf_first,
@@ -31,7 +33,6 @@ module pzl_interp_checker #(
     input logic queue_hit_s1,
     input logic [7:0] head_target_s1,
     input logic valid_s4,
-    input logic [$clog2(NUM_CARRIERS)-1:0] slot_s4,
     input logic [31:0] width_s4,
     input logic corr_push_valid,
     input logic [$clog2(NUM_CARRIERS)-1:0] corr_push_slot,
@@ -108,9 +109,9 @@ module pzl_interp_checker #(
       head_open    <= '0;
     end else begin
       for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
-        if (mf_pre_valid && mf_pre_slot == SLOT_W'(carrier)) begin
+        if (context_read && context_read_slot == SLOT_W'(carrier)) begin
           context_open[carrier] <= 1'b1;
-        end else if (valid_s4 && slot_s4 == SLOT_W'(carrier)) begin
+        end else if (context_write && context_write_slot == SLOT_W'(carrier)) begin
           context_open[carrier] <= 1'b0;
         end
         if (mf_valid && mf_slot == SLOT_W'(carrier)) begin
@@ -123,10 +124,10 @@ module pzl_interp_checker #(
   end
 
   property context_written_before_read;
-    @(posedge clk) disable iff (!rst_n) mf_pre_valid |-> !context_open[mf_pre_slot];
+    @(posedge clk) disable iff (!rst_n) context_read |-> !context_open[context_read_slot];
   endproperty
   assert property (context_written_before_read)
-  else $error("pzl_interp: context of carrier %0d read before its write-back", mf_pre_slot);
+  else $error("pzl_interp: context of carrier %0d read before its write-back", context_read_slot);
 
   property head_written_before_read;
     @(posedge clk) disable iff (!rst_n) mf_valid |-> !head_open[mf_slot];
@@ -259,8 +260,10 @@ bind pzl_interp pzl_interp_checker #(
 ) u_pzl_interp_checker (
     .clk              (clk),
     .rst_n            (rst_n),
-    .mf_pre_valid     (mf_pre_valid),
-    .mf_pre_slot      (mf_pre_slot),
+    .context_read      (u_context.rd_en),
+    .context_read_slot (u_context.rd_addr),
+    .context_write     (u_context.wr_en),
+    .context_write_slot(u_context.wr_addr),
     .mf_valid         (mf_valid),
     .mf_slot          (mf_slot),
     .mf_first         (mf_first),
@@ -287,7 +290,6 @@ bind pzl_interp pzl_interp_checker #(
     .queue_hit_s1     (queue_hit_s1),
     .head_target_s1   (u_queue.head_target_s1),
     .valid_s4         (valid_s4),
-    .slot_s4          (slot_s4),
     .width_s4         (width_s4),
     .corr_push_valid  (u_queue.push_valid),
     .corr_push_slot   (u_queue.push_slot),
