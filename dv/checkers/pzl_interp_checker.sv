@@ -7,6 +7,10 @@ module pzl_interp_checker #(
     input logic [$clog2(NUM_CARRIERS)-1:0] context_read_slot,
     input logic context_write,
     input logic [$clog2(NUM_CARRIERS)-1:0] context_write_slot,
+    input logic head_read,
+    input logic [$clog2(NUM_CARRIERS)-1:0] head_read_slot,
+    input logic head_write,
+    input logic [$clog2(NUM_CARRIERS)-1:0] head_write_slot,
     input logic mf_valid,
     input logic [$clog2(NUM_CARRIERS)-1:0] mf_slot,
     input logic mf_first,
@@ -114,9 +118,9 @@ module pzl_interp_checker #(
         end else if (context_write && context_write_slot == SLOT_W'(carrier)) begin
           context_open[carrier] <= 1'b0;
         end
-        if (mf_valid && mf_slot == SLOT_W'(carrier)) begin
+        if (head_read && head_read_slot == SLOT_W'(carrier)) begin
           head_open[carrier] <= 1'b1;
-        end else if (valid_s1 && slot_s1 == SLOT_W'(carrier)) begin
+        end else if (head_write && head_write_slot == SLOT_W'(carrier)) begin
           head_open[carrier] <= 1'b0;
         end
       end
@@ -130,10 +134,10 @@ module pzl_interp_checker #(
   else $error("pzl_interp: context of carrier %0d read before its write-back", context_read_slot);
 
   property head_written_before_read;
-    @(posedge clk) disable iff (!rst_n) mf_valid |-> !head_open[mf_slot];
+    @(posedge clk) disable iff (!rst_n) head_read |-> !head_open[head_read_slot];
   endproperty
   assert property (head_written_before_read)
-  else $error("pzl_interp: queue head of carrier %0d read before its update", mf_slot);
+  else $error("pzl_interp: queue head of carrier %0d read before its update", head_read_slot);
 
   // same-carrier spacing at the read-modify-write
   property token_spacing;
@@ -264,6 +268,10 @@ bind pzl_interp pzl_interp_checker #(
     .context_read_slot (u_context.rd_addr),
     .context_write     (u_context.wr_en),
     .context_write_slot(u_context.wr_addr),
+    .head_read         (u_queue.valid_s0),
+    .head_read_slot    (u_queue.slot_s0),
+    .head_write        (u_queue.valid_s1),
+    .head_write_slot   (u_queue.slot_s1),
     .mf_valid         (mf_valid),
     .mf_slot          (mf_slot),
     .mf_first         (mf_first),
