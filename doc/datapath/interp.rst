@@ -251,6 +251,35 @@ kept per carrier is in flop rows.
      - 128 x 40, one fakeregfile_128x64 tile
      - 32 x 40, flop rows
 
+Every read and write of per-carrier state is listed below for a token in
+cycle ``s`` and a correction with ``ted_corr_valid`` in cycle ``v``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - State
+     - Read
+     - Written
+   * - context word
+     - ``s - 1``, slot ``mf_pre_slot``
+     - ``s + 4``, slot ``slot_s4``
+   * - queue head pointer
+     - ``s``, slot ``mf_slot``
+     - ``s + 1`` on a hit or a first token
+   * - queue entry at the head
+     - ``s``, row of the head, when the queue holds an entry
+     - ``v + 1``, row of the tail
+   * - queue tail pointer
+     - ``v + 1`` and, by a first token, ``s + 1``
+     - ``v + 1``
+   * - ``ENABLE``, ``MARKED``
+     - ``s``
+     - ``s`` by a mark, any cycle by ``ctx_direct_apply`` or pending low
+   * - ``STEP``
+     - ``s + 1``
+     - ``s`` by a mark, any cycle by ``ctx_direct_apply``
+
 The context word of a token's carrier is read with ``mf_pre_valid`` and
 ``mf_pre_slot`` in cycle ``s - 1`` and is at the array output in cycle ``s``.
 It is written back by the edge that ends ``s + 4`` with the state after the
@@ -288,8 +317,9 @@ in that cycle. That entry is taken from the push register instead
    * - ``STEP``, ``ENABLE``
      - 32 + 1
      - ``ctx_direct_apply`` can load any number of carriers in one cycle,
-       and the shadows can change from the cycle after, which a one-port
-       array cannot take. Each row is clock-gated by its load
+       and pending clears with it, so a shadow can be rewritten two cycles
+       later. A one-port array cannot take that. Each row is clock-gated by
+       its load
    * - ``MARKED``
      - 1
      - Cleared in every cycle in which ``ctx_pending[c]`` is low
