@@ -3,6 +3,14 @@ module pzl_interp_checker #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic context_read,
+    input logic [$clog2(NUM_CARRIERS)-1:0] context_read_slot,
+    input logic context_write,
+    input logic [$clog2(NUM_CARRIERS)-1:0] context_write_slot,
+    input logic head_read,
+    input logic [$clog2(NUM_CARRIERS)-1:0] head_read_slot,
+    input logic head_write,
+    input logic [$clog2(NUM_CARRIERS)-1:0] head_write_slot,
     input logic mf_valid,
     input logic [$clog2(NUM_CARRIERS)-1:0] mf_slot,
     input logic mf_first,
@@ -94,6 +102,42 @@ module pzl_interp_checker #(
       end
     end
   end
+
+  // context word and queue head in flight between read and write-back
+  logic [NUM_CARRIERS-1:0] context_open;
+  logic [NUM_CARRIERS-1:0] head_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      context_open <= '0;
+      head_open    <= '0;
+    end else begin
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        if (context_read && context_read_slot == SLOT_W'(carrier)) begin
+          context_open[carrier] <= 1'b1;
+        end else if (context_write && context_write_slot == SLOT_W'(carrier)) begin
+          context_open[carrier] <= 1'b0;
+        end
+        if (head_read && head_read_slot == SLOT_W'(carrier)) begin
+          head_open[carrier] <= 1'b1;
+        end else if (head_write && head_write_slot == SLOT_W'(carrier)) begin
+          head_open[carrier] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  property context_written_before_read;
+    @(posedge clk) disable iff (!rst_n) context_read |-> !context_open[context_read_slot];
+  endproperty
+  assert property (context_written_before_read)
+  else $error("pzl_interp: context of carrier %0d read before its write-back", context_read_slot);
+
+  property head_written_before_read;
+    @(posedge clk) disable iff (!rst_n) head_read |-> !head_open[head_read_slot];
+  endproperty
+  assert property (head_written_before_read)
+  else $error("pzl_interp: queue head of carrier %0d read before its update", head_read_slot);
 
   // same-carrier spacing at the read-modify-write
   property token_spacing;
@@ -220,6 +264,14 @@ bind pzl_interp pzl_interp_checker #(
 ) u_pzl_interp_checker (
     .clk              (clk),
     .rst_n            (rst_n),
+    .context_read      (u_context.rd_en),
+    .context_read_slot (u_context.rd_addr),
+    .context_write     (u_context.wr_en),
+    .context_write_slot(u_context.wr_addr),
+    .head_read         (u_queue.valid_s0),
+    .head_read_slot    (u_queue.slot_s0),
+    .head_write        (u_queue.valid_s1),
+    .head_write_slot   (u_queue.slot_s1),
     .mf_valid         (mf_valid),
     .mf_slot          (mf_slot),
     .mf_first         (mf_first),
@@ -242,13 +294,13 @@ bind pzl_interp pzl_interp_checker #(
     .slot_s1          (slot_s1),
     .scnt_s1          (scnt_s1),
     .time_s1          (time_s1),
-    .queue_nonempty_s1(queue_nonempty_s1),
+    .queue_nonempty_s1(u_queue.nonempty_s1),
     .queue_hit_s1     (queue_hit_s1),
-    .head_target_s1   (queue_target[head_index_s1]),
+    .head_target_s1   (u_queue.head_target_s1),
     .valid_s4         (valid_s4),
     .width_s4         (width_s4),
-    .corr_push_valid  (corr_push_valid),
-    .corr_push_slot   (corr_push_slot),
-    .corr_push_target (corr_push_target),
-    .push_full        (push_full)
+    .corr_push_valid  (u_queue.push_valid),
+    .corr_push_slot   (u_queue.push_slot),
+    .corr_push_target (u_queue.push_target),
+    .push_full        (u_queue.push_full)
 );
