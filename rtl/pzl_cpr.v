@@ -91,34 +91,14 @@ module pzl_cpr #(
   integer carrier;
 
   // input token
-  reg                      valid_s0;
-  reg [        SLOT_W-1:0] slot_s0;
-  reg                      first_s0;
-  reg                      apply_s0;
-  reg                      tlock_s0;
-  reg [    PZL_DATA_W-1:0] x_i_s0;
-  reg [    PZL_DATA_W-1:0] x_q_s0;
-  reg [PZL_LOCK_CFG_W-1:0] clock_cfg_s0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s0 <= 1'b0;
-    end else begin
-      valid_s0 <= ted_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ted_valid) begin
-      slot_s0      <= ted_slot;
-      first_s0     <= ted_first;
-      apply_s0     <= ted_apply;
-      tlock_s0     <= ted_tlock;
-      x_i_s0       <= ted_i;
-      x_q_s0       <= ted_q;
-      clock_cfg_s0 <= ctx_clock[PZL_LOCK_CFG_W-1:0];
-    end
-  end
+  wire                      valid_s0 = ted_valid;
+  wire [        SLOT_W-1:0] slot_s0 = ted_slot;
+  wire                      first_s0 = ted_first;
+  wire                      apply_s0 = ted_apply;
+  wire                      tlock_s0 = ted_tlock;
+  wire [    PZL_DATA_W-1:0] x_i_s0 = ted_i;
+  wire [    PZL_DATA_W-1:0] x_q_s0 = ted_q;
+  wire [PZL_LOCK_CFG_W-1:0] clock_cfg_s0 = ctx_clock[PZL_LOCK_CFG_W-1:0];
 
   // active copy of the committed fields
   reg [         MOD_W*NUM_CARRIERS-1:0] mod_active;
@@ -172,8 +152,26 @@ module pzl_cpr #(
     end
   end
 
-  assign cpr_applied_valid = load_s0;
-  assign cpr_applied_slot  = slot_s0;
+  // apply report one cycle after the load
+  reg              applied_valid_s1;
+  reg [SLOT_W-1:0] applied_slot_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      applied_valid_s1 <= 1'b0;
+    end else begin
+      applied_valid_s1 <= load_s0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load_s0) begin
+      applied_slot_s1 <= slot_s0;
+    end
+  end
+
+  assign cpr_applied_valid = applied_valid_s1;
+  assign cpr_applied_slot  = applied_slot_s1;
 
   // token and configuration of s1
   reg                      valid_s1;
@@ -206,22 +204,27 @@ module pzl_cpr #(
   end
 
   // pipeline valid and token
-  reg [PZL_CPR_WRITE_STAGE:2] valid_pipe;
-  reg [TOKEN_W-1:0] token_pipe[2:PZL_CPR_WRITE_STAGE];
+  reg [PZL_CPR_READBACK_STAGE:2] valid_pipe;
+  reg [TOKEN_W-1:0] token_pipe[2:PZL_CPR_OUT_STAGE];
+  reg [SLOT_W-1:0] slot_pipe[PZL_CPR_OUT_STAGE+1:PZL_CPR_READBACK_STAGE];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_pipe <= {(PZL_CPR_WRITE_STAGE - 1) {1'b0}};
+      valid_pipe <= {(PZL_CPR_READBACK_STAGE - 1) {1'b0}};
     end else begin
-      valid_pipe <= {valid_pipe[PZL_CPR_WRITE_STAGE-1:2], valid_s1};
+      valid_pipe <= {valid_pipe[PZL_CPR_READBACK_STAGE-1:2], valid_s1};
     end
   end
 
   always @(posedge clk) begin : carried_token
     integer stage;
     token_pipe[2] <= token_s1;
-    for (stage = 3; stage <= PZL_CPR_WRITE_STAGE; stage = stage + 1) begin
+    for (stage = 3; stage <= PZL_CPR_OUT_STAGE; stage = stage + 1) begin
       token_pipe[stage] <= token_pipe[stage-1];
+    end
+    slot_pipe[PZL_CPR_OUT_STAGE+1] <= token_pipe[PZL_CPR_OUT_STAGE][TOKEN_W-1-:SLOT_W];
+    for (stage = PZL_CPR_OUT_STAGE + 2; stage <= PZL_CPR_READBACK_STAGE; stage = stage + 1) begin
+      slot_pipe[stage] <= slot_pipe[stage-1];
     end
   end
 
@@ -236,22 +239,25 @@ module pzl_cpr #(
   wire [   PZL_CPR_ERR_W-1:0] prev_q_s1;
   wire [   PZL_CPR_ERR_W-1:0] error_s11;
   wire                        lock_s11;
-  wire                        clock_s12;
+  wire                        clock_s13;
   wire                        lock_s14;
   wire [PZL_CPR_METRIC_W-1:0] metric_s14;
   wire [   PZL_CPR_ERR_W-1:0] y_i_s14;
   wire [   PZL_CPR_ERR_W-1:0] y_q_s14;
   wire [    PZL_CPR_FD_W-1:0] fd_s14;
-  wire [          SLOT_W-1:0] slot_s14 = token_pipe[PZL_CPR_WRITE_STAGE][TOKEN_W-1-:SLOT_W];
+  wire [          SLOT_W-1:0] slot_s14 = slot_pipe[PZL_CPR_WRITE_STAGE];
   wire                        write_s14 = valid_pipe[PZL_CPR_WRITE_STAGE];
+  wire [          SLOT_W-1:0] slot_s15 = slot_pipe[PZL_CPR_READBACK_STAGE];
+  wire                        write_s15 = valid_pipe[PZL_CPR_READBACK_STAGE];
 
   pzl_cpr_loop #(
       .NUM_CARRIERS(NUM_CARRIERS)
   ) u_loop (
       .clk       (clk),
       .rst_n     (rst_n),
+      .pre_valid (ted_pre_valid),
+      .pre_slot  (ted_pre_slot),
       .valid_s0  (valid_s0),
-      .slot_s0   (slot_s0),
       .first_s0  (first_s0),
       .gain_s1   (gain_s1),
       .cacq_s1   (cacq_s1),
@@ -259,6 +265,8 @@ module pzl_cpr #(
       .lock_s11  (lock_s11),
       .write_s14 (write_s14),
       .slot_s14  (slot_s14),
+      .write_s15 (write_s15),
+      .slot_s15  (slot_s15),
       .lock_s14  (lock_s14),
       .metric_s14(metric_s14),
       .y_i_s14   (y_i_s14),
@@ -269,7 +277,7 @@ module pzl_cpr #(
       .lock_s1   (lock_s1),
       .prev_i_s1 (prev_i_s1),
       .prev_q_s1 (prev_q_s1),
-      .clock_s12 (clock_s12),
+      .clock_s13 (clock_s13),
       .freq_state(cpr_freq),
       .lock_state(cpr_lock),
       .acq_state (cpr_acquiring)
@@ -391,18 +399,18 @@ module pzl_cpr #(
   );
 
   // output token
-  wire [TOKEN_W-1:0] token_s12 = token_pipe[PZL_CPR_OUT_STAGE];
+  wire [TOKEN_W-1:0] token_s13 = token_pipe[PZL_CPR_OUT_STAGE];
 
   // next cycle's token, for the read one cycle ahead in pzl_demap
   assign cpr_pre_valid = valid_pipe[PZL_CPR_OUT_STAGE-1];
   assign cpr_pre_slot  = token_pipe[PZL_CPR_OUT_STAGE-1][TOKEN_W-1-:SLOT_W];
 
   assign cpr_valid = valid_pipe[PZL_CPR_OUT_STAGE];
-  assign cpr_slot  = token_s12[TOKEN_W-1-:SLOT_W];
-  assign cpr_first = token_s12[2];
-  assign cpr_apply = token_s12[1];
-  assign cpr_tlock = token_s12[0];
-  assign cpr_clock = clock_s12;
+  assign cpr_slot  = token_s13[TOKEN_W-1-:SLOT_W];
+  assign cpr_first = token_s13[2];
+  assign cpr_apply = token_s13[1];
+  assign cpr_tlock = token_s13[0];
+  assign cpr_clock = clock_s13;
   assign cpr_i     = z_i_pipe[PZL_CPR_OUT_STAGE];
   assign cpr_q     = z_q_pipe[PZL_CPR_OUT_STAGE];
 

@@ -24,6 +24,7 @@ module pzl_cpr_detect (
   localparam POINT_SEL_W = 3;
   localparam PRODUCT_W = PZL_CPR_POINT_PROD_W;
   localparam STAGE_10 = PZL_CPR_DECIDE_STAGE + 1;
+  localparam STAGE_12 = PZL_CPR_LOCK_STAGE + 1;
 
   // point magnitude selects
   localparam [POINT_SEL_W-1:0] POINT_ZERO = 3'd0;
@@ -365,10 +366,10 @@ module pzl_cpr_detect (
   reg signed [PZL_CPR_FD_PROD_W-1:0] fd_forward_s12;
   reg signed [PZL_CPR_FD_PROD_W-1:0] fd_backward_s12;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg lock_pipe_out[PZL_CPR_OUT_STAGE:PZL_CPR_WRITE_STAGE];
-  reg signed [PZL_CPR_METRIC_W-1:0] metric_pipe_out[PZL_CPR_OUT_STAGE:PZL_CPR_WRITE_STAGE];
-  reg [PZL_CPR_ERR_W-1:0] y_i_pipe[PZL_CPR_OUT_STAGE:PZL_CPR_WRITE_STAGE];
-  reg [PZL_CPR_ERR_W-1:0] y_q_pipe[PZL_CPR_OUT_STAGE:PZL_CPR_WRITE_STAGE];
+  reg lock_pipe_out[STAGE_12:PZL_CPR_WRITE_STAGE];
+  reg signed [PZL_CPR_METRIC_W-1:0] metric_pipe_out[STAGE_12:PZL_CPR_WRITE_STAGE];
+  reg [PZL_CPR_ERR_W-1:0] y_i_pipe[STAGE_12:PZL_CPR_WRITE_STAGE];
+  reg [PZL_CPR_ERR_W-1:0] y_q_pipe[STAGE_12:PZL_CPR_WRITE_STAGE];
   reg frequency_use_s12;
   reg frequency_use_s13;
 
@@ -376,12 +377,12 @@ module pzl_cpr_detect (
     integer stage;
     fd_forward_s12                     <= y_q_s11 * prev_i_s11;
     fd_backward_s12                    <= y_i_s11 * prev_q_s11;
-    lock_pipe_out[PZL_CPR_OUT_STAGE]   <= lock_next_s11;
-    metric_pipe_out[PZL_CPR_OUT_STAGE] <= metric_next_s11;
-    y_i_pipe[PZL_CPR_OUT_STAGE]        <= frequency_use_s11 ? y_i_s11 : {PZL_CPR_ERR_W{1'b0}};
-    y_q_pipe[PZL_CPR_OUT_STAGE]        <= frequency_use_s11 ? y_q_s11 : {PZL_CPR_ERR_W{1'b0}};
+    lock_pipe_out[STAGE_12]   <= lock_next_s11;
+    metric_pipe_out[STAGE_12] <= metric_next_s11;
+    y_i_pipe[STAGE_12]        <= frequency_use_s11 ? y_i_s11 : {PZL_CPR_ERR_W{1'b0}};
+    y_q_pipe[STAGE_12]        <= frequency_use_s11 ? y_q_s11 : {PZL_CPR_ERR_W{1'b0}};
     frequency_use_s12                  <= frequency_use_s11;
-    for (stage = PZL_CPR_OUT_STAGE + 1; stage <= PZL_CPR_WRITE_STAGE; stage = stage + 1) begin
+    for (stage = STAGE_12 + 1; stage <= PZL_CPR_WRITE_STAGE; stage = stage + 1) begin
       lock_pipe_out[stage]   <= lock_pipe_out[stage-1];
       metric_pipe_out[stage] <= metric_pipe_out[stage-1];
       y_i_pipe[stage]        <= y_i_pipe[stage-1];

@@ -1,8 +1,9 @@
 module pzl_cpr_loop (
     clk,
     rst_n,
+    pre_valid,
+    pre_slot,
     valid_s0,
-    slot_s0,
     first_s0,
     gain_s1,
     cacq_s1,
@@ -10,6 +11,8 @@ module pzl_cpr_loop (
     lock_s11,
     write_s14,
     slot_s14,
+    write_s15,
+    slot_s15,
     lock_s14,
     metric_s14,
     y_i_s14,
@@ -20,7 +23,7 @@ module pzl_cpr_loop (
     lock_s1,
     prev_i_s1,
     prev_q_s1,
-    clock_s12,
+    clock_s13,
     freq_state,
     lock_state,
     acq_state
@@ -41,8 +44,9 @@ module pzl_cpr_loop (
   input wire clk;
   input wire rst_n;
 
+  input wire pre_valid;
+  input wire [SLOT_W-1:0] pre_slot;
   input wire valid_s0;
-  input wire [SLOT_W-1:0] slot_s0;
   input wire first_s0;
   input wire [PZL_CPR_GAIN_W-1:0] gain_s1;
   input wire [PZL_CPR_CACQ_W-1:0] cacq_s1;
@@ -50,6 +54,8 @@ module pzl_cpr_loop (
   input wire lock_s11;
   input wire write_s14;
   input wire [SLOT_W-1:0] slot_s14;
+  input wire write_s15;
+  input wire [SLOT_W-1:0] slot_s15;
   input wire lock_s14;
   input wire [PZL_CPR_METRIC_W-1:0] metric_s14;
   input wire [PZL_CPR_ERR_W-1:0] y_i_s14;
@@ -61,19 +67,27 @@ module pzl_cpr_loop (
   output reg lock_s1;
   output reg [PZL_CPR_ERR_W-1:0] prev_i_s1;
   output reg [PZL_CPR_ERR_W-1:0] prev_q_s1;
-  output reg clock_s12;
-  output reg [PZL_CPR_FREQ_W*NUM_CARRIERS-1:0] freq_state;
+  output reg clock_s13;
+  output wire [PZL_CPR_FREQ_W*NUM_CARRIERS-1:0] freq_state;
   output wire [NUM_CARRIERS-1:0] lock_state;
-  output reg [NUM_CARRIERS-1:0] acq_state;
+  output wire [NUM_CARRIERS-1:0] acq_state;
 
-  // per-carrier state
-  reg [NUM_CARRIERS-1:0] metric_lock_state;
-  reg [ PZL_CPR_PHASE_W*NUM_CARRIERS-1:0] phase_state;
-  reg [PZL_CPR_METRIC_W*NUM_CARRIERS-1:0] metric_state;
-  reg [ PZL_CPR_COUNT_W*NUM_CARRIERS-1:0] count_state;
-  reg [   PZL_CPR_ERR_W*NUM_CARRIERS-1:0] prev_i_state;
-  reg [   PZL_CPR_ERR_W*NUM_CARRIERS-1:0] prev_q_state;
-  reg [    PZL_CPR_FD_W*NUM_CARRIERS-1:0] fd_state;
+  // context word, read one cycle ahead of s0
+  wire [PZL_CPR_CTX_W-1:0] context_s0;
+  wire [PZL_CPR_CTX_W-1:0] context_s14;
+
+  pzl_ram_1r1w #(
+      .WIDTH(PZL_CPR_CTX_W),
+      .DEPTH(NUM_CARRIERS)
+  ) u_context (
+      .clk    (clk),
+      .rd_en  (pre_valid),
+      .rd_addr(pre_slot),
+      .rd_data(context_s0),
+      .wr_en  (write_s14),
+      .wr_addr(slot_s14),
+      .wr_data(context_s14)
+  );
 
   // state read, first starts from the initial state
   reg        [ PZL_CPR_FREQ_W-1:0] freq_s1;
@@ -83,15 +97,27 @@ module pzl_cpr_loop (
 
   always @(posedge clk) begin
     if (valid_s0) begin
-      phase_s1  <= first_s0 ? {PZL_CPR_PHASE_W{1'b0}} : phase_state[slot_s0*PZL_CPR_PHASE_W+:PZL_CPR_PHASE_W];
-      freq_s1   <= first_s0 ? {PZL_CPR_FREQ_W{1'b0}} : freq_state[slot_s0*PZL_CPR_FREQ_W+:PZL_CPR_FREQ_W];
-      metric_s1 <= first_s0 ? {PZL_CPR_METRIC_W{1'b0}} : metric_state[slot_s0*PZL_CPR_METRIC_W+:PZL_CPR_METRIC_W];
-      lock_s1   <= first_s0 ? 1'b0 : metric_lock_state[slot_s0];
-      acq_s1    <= first_s0 ? 1'b1 : acq_state[slot_s0];
-      count_s1  <= first_s0 ? {PZL_CPR_COUNT_W{1'b0}} : count_state[slot_s0*PZL_CPR_COUNT_W+:PZL_CPR_COUNT_W];
-      prev_i_s1 <= first_s0 ? {PZL_CPR_ERR_W{1'b0}} : prev_i_state[slot_s0*PZL_CPR_ERR_W+:PZL_CPR_ERR_W];
-      prev_q_s1 <= first_s0 ? {PZL_CPR_ERR_W{1'b0}} : prev_q_state[slot_s0*PZL_CPR_ERR_W+:PZL_CPR_ERR_W];
-      fd_s1     <= first_s0 ? {PZL_CPR_FD_W{1'b0}} : fd_state[slot_s0*PZL_CPR_FD_W+:PZL_CPR_FD_W];
+      if (first_s0) begin
+        phase_s1  <= {PZL_CPR_PHASE_W{1'b0}};
+        freq_s1   <= {PZL_CPR_FREQ_W{1'b0}};
+        metric_s1 <= {PZL_CPR_METRIC_W{1'b0}};
+        lock_s1   <= 1'b0;
+        acq_s1    <= 1'b1;
+        count_s1  <= {PZL_CPR_COUNT_W{1'b0}};
+        prev_i_s1 <= {PZL_CPR_ERR_W{1'b0}};
+        prev_q_s1 <= {PZL_CPR_ERR_W{1'b0}};
+        fd_s1     <= {PZL_CPR_FD_W{1'b0}};
+      end else begin
+        phase_s1  <= context_s0[PZL_CPR_CTX_PHASE_LSB+:PZL_CPR_PHASE_W];
+        freq_s1   <= context_s0[PZL_CPR_CTX_FREQ_LSB+:PZL_CPR_FREQ_W];
+        metric_s1 <= context_s0[PZL_CPR_CTX_METRIC_LSB+:PZL_CPR_METRIC_W];
+        lock_s1   <= context_s0[PZL_CPR_CTX_LOCK_BIT];
+        acq_s1    <= context_s0[PZL_CPR_CTX_ACQ_BIT];
+        count_s1  <= context_s0[PZL_CPR_CTX_COUNT_LSB+:PZL_CPR_COUNT_W];
+        prev_i_s1 <= context_s0[PZL_CPR_CTX_PREV_I_LSB+:PZL_CPR_ERR_W];
+        prev_q_s1 <= context_s0[PZL_CPR_CTX_PREV_Q_LSB+:PZL_CPR_ERR_W];
+        fd_s1     <= context_s0[PZL_CPR_CTX_FD_LSB+:PZL_CPR_FD_W];
+      end
     end
   end
 
@@ -103,7 +129,7 @@ module pzl_cpr_loop (
   reg [PZL_CPR_COUNT_W-1:0] count_plus_pipe[2:PZL_CPR_ACQ_STAGE];
   reg reached_pipe[3:PZL_CPR_ACQ_STAGE];
   reg [PZL_CPR_COUNT_W-1:0] count_limit_s2;
-  reg [PZL_CPR_GAIN_W-1:0] gain_pipe[2:PZL_CPR_OUT_STAGE];
+  reg [PZL_CPR_GAIN_W-1:0] gain_pipe[2:PZL_CPR_GAIN_STAGE];
   reg [PZL_GAIN_SHIFT_W-1:0] fll_shift_s2;
 
   // s1: acquisition gain boost, counter step and limit
@@ -152,7 +178,7 @@ module pzl_cpr_loop (
     for (stage = 4; stage <= PZL_CPR_ACQ_STAGE; stage = stage + 1) begin
       reached_pipe[stage] <= reached_pipe[stage-1];
     end
-    for (stage = 3; stage <= PZL_CPR_OUT_STAGE; stage = stage + 1) begin
+    for (stage = 3; stage <= PZL_CPR_GAIN_STAGE; stage = stage + 1) begin
       gain_pipe[stage] <= gain_pipe[stage-1];
     end
   end
@@ -199,12 +225,14 @@ module pzl_cpr_loop (
                                             ? count_plus_pipe[PZL_CPR_ACQ_STAGE] : {PZL_CPR_COUNT_W{1'b0}};
   reg acq_next_pipe[PZL_CPR_ACQ_STAGE+1:PZL_CPR_WRITE_STAGE];
   reg [PZL_CPR_COUNT_W-1:0] count_next_pipe[PZL_CPR_ACQ_STAGE+1:PZL_CPR_WRITE_STAGE];
+  reg clock_s12;
 
   always @(posedge clk) begin : acquisition_update
     integer stage;
     acq_next_pipe[PZL_CPR_ACQ_STAGE+1]   <= acq_next_s11;
     count_next_pipe[PZL_CPR_ACQ_STAGE+1] <= count_next_s11;
     clock_s12                            <= lock_s11 && !acq_next_s11;
+    clock_s13                            <= clock_s12;
     for (stage = PZL_CPR_ACQ_STAGE + 2; stage <= PZL_CPR_WRITE_STAGE; stage = stage + 1) begin
       acq_next_pipe[stage]   <= acq_next_pipe[stage-1];
       count_next_pipe[stage] <= count_next_pipe[stage-1];
@@ -254,31 +282,61 @@ module pzl_cpr_loop (
   wire acq_next_s14 = acq_next_pipe[PZL_CPR_WRITE_STAGE];
   wire [PZL_CPR_COUNT_W-1:0] count_next_s14 = count_next_pipe[PZL_CPR_WRITE_STAGE];
 
-  // carrier lock is reported only in tracking
-  assign lock_state = metric_lock_state & ~acq_state;
+  assign context_s14 = {
+    fd_s14,
+    y_q_s14,
+    y_i_s14,
+    count_next_s14,
+    acq_next_s14,
+    lock_s14,
+    metric_s14,
+    freq_next_s14,
+    phase_next_s14
+  };
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phase_state  <= {(PZL_CPR_PHASE_W * NUM_CARRIERS) {1'b0}};
-      freq_state   <= {(PZL_CPR_FREQ_W * NUM_CARRIERS) {1'b0}};
-      metric_state <= {(PZL_CPR_METRIC_W * NUM_CARRIERS) {1'b0}};
-      metric_lock_state <= {NUM_CARRIERS{1'b0}};
-      acq_state    <= {NUM_CARRIERS{1'b0}};
-      count_state  <= {(PZL_CPR_COUNT_W * NUM_CARRIERS) {1'b0}};
-      prev_i_state <= {(PZL_CPR_ERR_W * NUM_CARRIERS) {1'b0}};
-      prev_q_state <= {(PZL_CPR_ERR_W * NUM_CARRIERS) {1'b0}};
-      fd_state     <= {(PZL_CPR_FD_W * NUM_CARRIERS) {1'b0}};
-    end else if (write_s14) begin
-      phase_state[slot_s14*PZL_CPR_PHASE_W+:PZL_CPR_PHASE_W]    <= phase_next_s14;
-      freq_state[slot_s14*PZL_CPR_FREQ_W+:PZL_CPR_FREQ_W]       <= freq_next_s14;
-      metric_state[slot_s14*PZL_CPR_METRIC_W+:PZL_CPR_METRIC_W] <= metric_s14;
-      metric_lock_state[slot_s14]                                <= lock_s14;
-      acq_state[slot_s14]                                        <= acq_next_s14;
-      count_state[slot_s14*PZL_CPR_COUNT_W+:PZL_CPR_COUNT_W]    <= count_next_s14;
-      prev_i_state[slot_s14*PZL_CPR_ERR_W+:PZL_CPR_ERR_W]       <= y_i_s14;
-      prev_q_state[slot_s14*PZL_CPR_ERR_W+:PZL_CPR_ERR_W]       <= y_q_s14;
-      fd_state[slot_s14*PZL_CPR_FD_W+:PZL_CPR_FD_W]             <= fd_s14;
+  // readback rows, one cycle after the context write
+  localparam ROW_W = PZL_CPR_FREQ_W + 2;
+
+  reg [PZL_CPR_FREQ_W-1:0] freq_s15;
+  reg                      lock_s15;
+  reg                      acq_s15;
+
+  always @(posedge clk) begin
+    if (write_s14) begin
+      freq_s15 <= freq_next_s14;
+      lock_s15 <= lock_s14 && !acq_next_s14;
+      acq_s15  <= acq_next_s14;
     end
   end
+
+  genvar carrier;
+
+  generate
+    for (carrier = 0; carrier < NUM_CARRIERS; carrier = carrier + 1) begin : g_row
+      localparam [SLOT_W-1:0] ROW_SLOT = carrier;
+
+      wire             row_clk;
+      reg  [ROW_W-1:0] row_q;
+
+      pzl_clock_gate u_row_gate (
+          .clk        (clk),
+          .enable     (write_s15 && (slot_s15 == ROW_SLOT)),
+          .test_enable(1'b0),
+          .gated_clk  (row_clk)
+      );
+
+      always @(posedge row_clk or negedge rst_n) begin
+        if (!rst_n) begin
+          row_q <= {ROW_W{1'b0}};
+        end else begin
+          row_q <= {acq_s15, lock_s15, freq_s15};
+        end
+      end
+
+      assign freq_state[carrier*PZL_CPR_FREQ_W+:PZL_CPR_FREQ_W] = row_q[0+:PZL_CPR_FREQ_W];
+      assign lock_state[carrier] = row_q[PZL_CPR_FREQ_W];
+      assign acq_state[carrier] = row_q[PZL_CPR_FREQ_W+1];
+    end
+  endgenerate
 
 endmodule

@@ -3,6 +3,8 @@ module pzl_cpr_checker #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic ted_pre_valid,
+    input logic [$clog2(NUM_CARRIERS)-1:0] ted_pre_slot,
     input logic ted_valid,
     input logic [$clog2(NUM_CARRIERS)-1:0] ted_slot,
     input logic ted_first,
@@ -22,7 +24,9 @@ module pzl_cpr_checker #(
     input logic [$clog2(NUM_CARRIERS)-1:0] slot_s0,
     input logic apply_s0,
     input logic write_s14,
-    input logic [$clog2(NUM_CARRIERS)-1:0] slot_s14
+    input logic [$clog2(NUM_CARRIERS)-1:0] slot_s14,
+    input logic write_s15,
+    input logic [$clog2(NUM_CARRIERS)-1:0] slot_s15
 );
 
   `include "pzl_defs.vh"
@@ -83,11 +87,6 @@ module pzl_cpr_checker #(
     cpr_valid |-> $past(ted_valid, PZL_CPR_LAT))
   else $error("pzl_cpr: token without an input token");
 
-  pzl_cpr_apply_report :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cpr_applied_valid == (valid_s0 && apply_s0) && (!cpr_applied_valid || cpr_applied_slot == slot_s0))
-  else $error("pzl_cpr: apply report does not match the loaded token");
-
   // cycles since reset, so that $past never looks into the reset
   reg [4:0] cycles_since_reset;
 
@@ -99,6 +98,42 @@ module pzl_cpr_checker #(
     end
   end
 
+  pzl_cpr_apply_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cycles_since_reset == 5'd0
+    || cpr_applied_valid == $past(valid_s0 && apply_s0)
+    && (!cpr_applied_valid || cpr_applied_slot == $past(slot_s0)))
+  else $error("pzl_cpr: apply report does not match the loaded token");
+
+  // early slot of the next token
+  pzl_cpr_pre_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cycles_since_reset == 5'd0 || ted_valid == $past(ted_pre_valid)
+    && (!ted_valid || ted_slot == $past(ted_pre_slot)))
+  else $error("pzl_cpr: token of slot %0d without its early slot", ted_slot);
+
+  // a context read is issued only after the write of the carrier's previous token
+  logic [NUM_CARRIERS-1:0] context_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      context_open <= '0;
+    end else begin
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        if (ted_pre_valid && ted_pre_slot == SLOT_W'(carrier)) begin
+          context_open[carrier] <= 1'b1;
+        end else if (write_s14 && slot_s14 == SLOT_W'(carrier)) begin
+          context_open[carrier] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  pzl_cpr_context_rmw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ted_pre_valid |-> !context_open[ted_pre_slot])
+  else $error("pzl_cpr: context of carrier %0d read before its previous write", ted_pre_slot);
+
   // the state is written a fixed time after its read, within the spacing of a carrier's tokens
   pzl_cpr_write_timing :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -108,8 +143,8 @@ module pzl_cpr_checker #(
   else $error("pzl_cpr: write of slot %0d not %0d cycles after its read", slot_s14, PZL_CPR_WRITE_STAGE);
 
   initial begin
-    if (PZL_CPR_WRITE_STAGE + 1 > SPACING - 1) begin
-      $error("pzl_cpr: loop of %0d cycles does not close within %0d", PZL_CPR_WRITE_STAGE + 1, SPACING - 1);
+    if (PZL_CPR_WRITE_STAGE > SPACING - 2) begin
+      $error("pzl_cpr: write in s%0d does not close within %0d cycles", PZL_CPR_WRITE_STAGE, SPACING - 2);
     end
   end
 
@@ -117,18 +152,18 @@ module pzl_cpr_checker #(
   for (genvar index = 0; index < NUM_CARRIERS; index++) begin : g_acquiring
     pzl_cpr_acquiring_written :
     assert property (@(posedge clk) disable iff (!rst_n)
-      $changed(cpr_acquiring[index]) |-> $past(write_s14 && slot_s14 == SLOT_W'(index)))
+      $changed(cpr_acquiring[index]) |-> $past(write_s15 && slot_s15 == SLOT_W'(index)))
     else $error("pzl_cpr: acquisition flag of carrier %0d changed without a write", index);
   end
 
   // the lock on the token is computed ahead of the state write and must match the readback
-  localparam CLOCK_TO_READBACK = PZL_CPR_WRITE_STAGE - PZL_CPR_OUT_STAGE + 1;
+  localparam CLOCK_TO_READBACK = PZL_CPR_READBACK_STAGE - PZL_CPR_OUT_STAGE + 1;
 
   pzl_cpr_clock_readback :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (cycles_since_reset > PZL_CPR_WRITE_STAGE && write_s14)
-    |=> cpr_lock[$past(slot_s14)] == $past(cpr_clock, CLOCK_TO_READBACK))
-  else $error("pzl_cpr: carrier %0d lock readback differs from its token", $past(slot_s14));
+    (cycles_since_reset > PZL_CPR_READBACK_STAGE && write_s15)
+    |=> cpr_lock[$past(slot_s15)] == $past(cpr_clock, CLOCK_TO_READBACK))
+  else $error("pzl_cpr: carrier %0d lock readback differs from its token", $past(slot_s15));
 
 endmodule
 
@@ -137,6 +172,8 @@ bind pzl_cpr pzl_cpr_checker #(
 ) u_pzl_cpr_checker (
     .clk              (clk),
     .rst_n            (rst_n),
+    .ted_pre_valid    (ted_pre_valid),
+    .ted_pre_slot     (ted_pre_slot),
     .ted_valid        (ted_valid),
     .ted_slot         (ted_slot),
     .ted_first        (ted_first),
@@ -156,5 +193,7 @@ bind pzl_cpr pzl_cpr_checker #(
     .slot_s0          (slot_s0),
     .apply_s0         (apply_s0),
     .write_s14        (write_s14),
-    .slot_s14         (slot_s14)
+    .slot_s14         (slot_s14),
+    .write_s15        (write_s15),
+    .slot_s15         (slot_s15)
 );

@@ -64,10 +64,25 @@ localparam PZL_LOCK_FIELD_W    = 8;
 localparam PZL_LOCK_AVG_W      = 4;
 localparam PZL_LOCK_CFG_W      = PZL_LOCK_AVG_LSB + PZL_LOCK_AVG_W;
 
-// pipeline: state read in s0, written at the end of s14, token out in s12
-localparam PZL_CPR_DECIDE_STAGE = 9;
-localparam PZL_CPR_LOCK_STAGE   = 11;
-localparam PZL_CPR_ACQ_STAGE    = 11;
-localparam PZL_CPR_WRITE_STAGE  = 14;
-localparam PZL_CPR_OUT_STAGE    = 12;
-localparam PZL_CPR_LAT          = PZL_CPR_OUT_STAGE + 1;
+// context word, one per carrier
+localparam PZL_CPR_CTX_PHASE_LSB  = 0;
+localparam PZL_CPR_CTX_FREQ_LSB   = PZL_CPR_CTX_PHASE_LSB + PZL_CPR_PHASE_W;
+localparam PZL_CPR_CTX_METRIC_LSB = PZL_CPR_CTX_FREQ_LSB + PZL_CPR_FREQ_W;
+localparam PZL_CPR_CTX_LOCK_BIT   = PZL_CPR_CTX_METRIC_LSB + PZL_CPR_METRIC_W;
+localparam PZL_CPR_CTX_ACQ_BIT    = PZL_CPR_CTX_LOCK_BIT + 1;
+localparam PZL_CPR_CTX_COUNT_LSB  = PZL_CPR_CTX_ACQ_BIT + 1;
+localparam PZL_CPR_CTX_PREV_I_LSB = PZL_CPR_CTX_COUNT_LSB + PZL_CPR_COUNT_W;
+localparam PZL_CPR_CTX_PREV_Q_LSB = PZL_CPR_CTX_PREV_I_LSB + PZL_CPR_ERR_W;
+localparam PZL_CPR_CTX_FD_LSB     = PZL_CPR_CTX_PREV_Q_LSB + PZL_CPR_ERR_W;
+localparam PZL_CPR_CTX_W          = PZL_CPR_CTX_FD_LSB + PZL_CPR_FD_W;
+
+// pipeline: s0 is the input token, context read issued one cycle ahead of it,
+// written at the end of s14, token out in s13, readback rows written in s15
+localparam PZL_CPR_DECIDE_STAGE   = 9;
+localparam PZL_CPR_LOCK_STAGE     = 11;
+localparam PZL_CPR_ACQ_STAGE      = 11;
+localparam PZL_CPR_GAIN_STAGE     = 12;
+localparam PZL_CPR_WRITE_STAGE    = 14;
+localparam PZL_CPR_OUT_STAGE      = 13;
+localparam PZL_CPR_READBACK_STAGE = 15;
+localparam PZL_CPR_LAT            = PZL_CPR_OUT_STAGE;

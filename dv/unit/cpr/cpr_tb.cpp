@@ -72,6 +72,8 @@ class Bench {
   }
 
   void drive_idle() {
+    top_->ted_pre_valid = 0;
+    top_->ted_pre_slot = 0;
     top_->ted_valid = 0;
     top_->ted_slot = 0;
     top_->ted_first = 0;
@@ -138,7 +140,6 @@ class Bench {
   void step(bool random_config) {
     drive_idle();
     int slot = static_cast<int>(cycle_ % kCarriers);
-    bool quiet = cycle_ < quiet_until_[slot];
 
     if (random_config && (rng_() % 4000) == 0) {
       clock_reg_ = (rng_() & 0xFFFF) | ((rng_() % 16) << 16);
@@ -157,8 +158,8 @@ class Bench {
       }
     }
 
-    bool send = !quiet && enabled_[slot] && static_cast<int64_t>(cycle_) - last_token_[slot] >= kSpacing &&
-                (rng_() % 8) != 0;
+    // the token of this cycle was announced one cycle ahead
+    bool send = planned_send_;
     if (send) {
       int16_t x_i = 0;
       int16_t x_q = 0;
@@ -177,6 +178,11 @@ class Bench {
       last_token_[slot] = static_cast<int64_t>(cycle_);
       ++symbols_[slot];
     }
+    int next_slot = static_cast<int>((cycle_ + 1) % kCarriers);
+    planned_send_ = cycle_ + 1 >= quiet_until_[next_slot] && enabled_[next_slot] &&
+                    static_cast<int64_t>(cycle_ + 1) - last_token_[next_slot] >= kSpacing && (rng_() % 8) != 0;
+    top_->ted_pre_valid = planned_send_;
+    top_->ted_pre_slot = next_slot;
     for (int shadow_slot = 0; shadow_slot < kCarriers; ++shadow_slot) {
       top_->ctx_shadow_cfg[shadow_slot] = shadow_cfg_[shadow_slot];
       top_->ctx_shadow_cloop[shadow_slot] = shadow_cloop_[shadow_slot];
@@ -343,6 +349,7 @@ class Bench {
   uint64_t acquiring_symbols_ = 0;
   uint64_t locked_symbols_[kCarriers] = {};
   uint64_t symbols_[kCarriers] = {};
+  bool planned_send_ = false;
   bool pending_valid_ = false;
   int pending_slot_ = 0;
   bool pending_first_ = false;

@@ -2,10 +2,13 @@ CPR_TEST_DIR ?= build/unit-cpr
 CPR_TEST_CARRIERS := 8
 
 CPR_TEST_SOURCES := \
+	rtl/pzl_clock_gate.v \
+	rtl/pzl_ram_1r1w.v \
 	rtl/pzl_cpr_detect.v \
 	rtl/pzl_cpr_loop.v \
 	rtl/pzl_cpr.v \
-	dv/checkers/pzl_cpr_checker.sv
+	dv/checkers/pzl_cpr_checker.sv \
+	dv/checkers/pzl_shared_checkers.sv
 
 CPR_TEST_MAIN := dv/unit/cpr/cpr_tb.cpp
 
