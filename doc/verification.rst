@@ -467,15 +467,18 @@ every enabled carrier must be within 3% of the samples divided by
 
 A test fails on any testbench error, on a failed assertion of a bound
 checker, and on the watchdog. It prints ``TEST PASSED`` or ``TEST FAILED``
-and returns a non-zero status on failure. Coverage of each run is written
-next to its log, and ``make tb-coverage`` merges it.
+and returns a non-zero status on failure. The log starts with the test name
+and ``+SEED``, and a run with ``+verilator+seed+n`` also prints the seed of
+its random initial state. Coverage of each run is written next to its log
+(see `Coverage`_).
 
 The clock starts high and ``rst_n`` falls at the first falling edge, so the
-reset has a real edge even with random initial values. Neither the
-testbench nor the bound assertions check the first rising edge, because a
-flop behind the reset synchronizer that starts at a random value sees no
-falling reset edge and is only reset by that clock edge. From the second
-edge on, every check is active.
+reset has a real edge even with random initial values. Both flops of the
+reset synchronizer are set to 1 at time zero, so ``rst_n_sync`` falls
+together with ``rst_n`` and every flop with an asynchronous reset takes its
+reset before the first rising edge, as the level-sensitive reset does in
+silicon. Every other flop keeps its random initial value. The testbench
+checks and the bound assertions are active from the first rising edge.
 
 Test plan
 ---------
@@ -527,6 +530,12 @@ stimulus so that no carrier sees gaps at the end.
      - Shadow writes and a write to the carrier's coefficient set are
        refused while its commit is pending, a second ``COMMIT`` is accepted
        and ignored, and a set that no carrier uses can be written
+   * - ``shadow_set``
+     - Carrier 4 alone runs on coefficient set 2. Set 5 can be written
+       until the carrier's shadow ``CFG`` selects it without a commit. Then
+       a write to set 2 and a write to set 5 are both refused with
+       ``PSLVERR``, as the model predicts, and the words read back
+       unchanged (review case DR-17)
    * - ``reconfig``
      - Marked commits of ``STEP``, ``TLOOP`` and ``CLOOP`` on one carrier
        while the others run. Every beat of every carrier matches

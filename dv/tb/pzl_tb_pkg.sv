@@ -668,8 +668,6 @@ package pzl_tb_pkg;
         in_reset = 1;
         high_edges = 0;
         held_valid = 0;
-        // a flop behind the reset synchronizer that starts at random only resets at the first edge
-        if (now == 1) return;
         if (vif.s_tready !== 1'b0) fail("s_axis_tready high during reset");
         if (vif.m_tvalid !== 1'b0) fail("m_axis_tvalid high during reset");
         if (vif.pready !== 1'b0) fail("pready high during reset");

@@ -350,6 +350,59 @@ package pzl_tb_tests_pkg;
     endtask
   endclass
 
+  // an uncommitted shadow set keeps the running set protected
+  class pzl_test_shadow_set extends pzl_test;
+    function new(pzl_env environment);
+      super.new(environment);
+    endfunction
+
+    function int with_set(int cfg, int set);
+      return (cfg & ~('h7 << 5)) | (set << 5);
+    endfunction
+
+    virtual task body();
+      int target = 4;
+      int running_set = 2;
+      int shadow_set = 5;
+      int running_word = COEF_BASE + COEF_SET_STRIDE * running_set + 4 * 20;
+      int shadow_word = COEF_BASE + COEF_SET_STRIDE * shadow_set + 4 * 20;
+      int cfg;
+      int word;
+
+      // the target alone is enabled, so no other carrier protects a set
+      env.reset();
+      env.source.load({env.stim_path("random_qpsk"), ".bin"});
+      env.source.loop = 1;
+      env.configure("random_qpsk", 0);
+      for (int c = 0; c < num_carriers; c++)
+        if (c != target) env.write_ok(carrier_reg(c, CREG_CFG), env.shadow_cfg[c] & ~1);
+      cfg = with_set(env.shadow_cfg[target], running_set) | 1;
+      env.write_ok(carrier_reg(target, CREG_CFG), cfg);
+      env.write_ok(REG_COMMIT, (1 << num_carriers) - 1);
+      env.wait_commit_clear((1 << num_carriers) - 1, 64);
+      env.source.running = 1;
+      env.wait_cycles(3000);
+      if (env.scoreboard.matched[target] == 0) fail("no beat of the target carrier");
+
+      // set 5 is free until the shadow selects it
+      env.read_value(shadow_word, word);
+      env.write_ok(shadow_word, word);
+      env.write_ok(carrier_reg(target, CREG_CFG), with_set(cfg, shadow_set));
+      env.expect_read(REG_COMMIT, 0);
+
+      // both the running and the shadow set are refused
+      env.read_value(running_word, word);
+      env.write_refused(running_word, word ^ 'h40);
+      env.expect_read(running_word, word);
+      env.read_value(shadow_word, word);
+      env.write_refused(shadow_word, word ^ 'h40);
+      env.expect_read(shadow_word, word);
+
+      env.wait_cycles(3000);
+      env.drain();
+    endtask
+  endclass
+
   class pzl_test_reconfig extends pzl_test;
     function new(pzl_env environment);
       super.new(environment);
@@ -868,6 +921,7 @@ package pzl_tb_tests_pkg;
   task automatic run(virtual pzl_tb_if bus, int carriers);
     string name;
     int seed;
+    int init_seed;
     int max_cycles;
     pzl_env env;
     pzl_test test;
@@ -918,6 +972,10 @@ package pzl_tb_tests_pkg;
         pzl_test_pending_write t = new(env);
         test = t;
       end
+      "shadow_set": begin
+        pzl_test_shadow_set t = new(env);
+        test = t;
+      end
       "reconfig": begin
         pzl_test_reconfig t = new(env);
         test = t;
@@ -966,6 +1024,8 @@ package pzl_tb_tests_pkg;
     endcase
 
     $display("test %s, seed %0d, %0d carriers", name, seed, carriers);
+    if ($value$plusargs("verilator+seed+%d", init_seed))
+      $display("random initial state, seed %0d", init_seed);
     @(negedge env.vif.clk);
     fork
       env.clock_loop();

@@ -42,13 +42,12 @@ module pzl_tb_top;
     bus.rst_n = 1'b0;
   end
 
-  // Assertions are off for the first rising edge only. A flop behind the reset synchronizer
-  // that starts at a random value sees no falling reset edge and takes its reset at that edge.
+  // Start the synchronizer released, so that the falling rst_n reaches every flop behind it as a
+  // falling edge, as the level-sensitive reset does in silicon. Every other flop keeps its random
+  // initial value, and every check holds from the first rising edge.
   initial begin
-    $assertoff;
-    @(posedge clk);
-    @(negedge clk);
-    $asserton;
+    dut.u_reset_sync.reset_meta = 1'b1;
+    dut.u_reset_sync.reset_sync = 1'b1;
   end
 
   initial begin

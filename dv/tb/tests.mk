@@ -17,7 +17,7 @@ TB_SOURCES := \
   $(TB_DIR)/pzl_tb_timing_probe.sv
 
 TB_FLAGS := --binary --timing --assert -O3 --x-assign unique --x-initial unique \
-  --coverage-user --timescale 1ns/1ps --top-module pzl_tb_top -Irtl/include -Idv/model \
+  --coverage-line --coverage-user --timescale 1ns/1ps --top-module pzl_tb_top -Irtl/include -Idv/model \
   -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-IMPLICITSTATIC \
   -CFLAGS -I$(CURDIR)/dv/model -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 \
   --build-jobs 2 -j 2
@@ -30,8 +30,8 @@ TB_STIM_N32 := $(patsubst %,$(TB_STIM)/%-n32.bin,$(TB_SCENARIOS))
 
 # tests on both builds; seq_wrap needs 2.2 * 65,536 * N cycles, so it runs at N = 8 only
 TB_TESTS := random_qpsk random_mixed ratio_edges nco_drift all_zero gaps backpressure \
-  isolation commit_disabled disable_reenable pending_write reconfig resync resync_idle reset_mid \
-  rand_init apb_rules
+  isolation commit_disabled disable_reenable pending_write shadow_set reconfig resync resync_idle \
+  reset_mid rand_init apb_rules
 TB_TESTS_N8_ONLY := seq_wrap
 
 .PHONY: tb-build-n8 tb-build-n32 tb-stim tb-all tb-clean tb-ser tb-coverage tb-generator \
@@ -59,6 +59,7 @@ $(TB_STIM)/%-n32.bin: $(TB_CASES)/%.json $(TB_GEN_DEPS)
 # $(1) test, $(2) carriers, $(3) extra plusargs
 define tb_run
 	@mkdir -p $(TB_LOGS)
+	@rm -f $(TB_LOGS)/$(1)-n$(2).dat
 	@if build/tb-n$(2)/Vpzl_tb_top +TEST=$(1) +SEED=$(TB_SEED) +STIM_DIR=$(TB_STIM) \
 	  +verilator+coverage+file+$(TB_LOGS)/$(1)-n$(2).dat $(3) \
 	  > $(TB_LOGS)/$(1)-n$(2).log 2>&1; then \

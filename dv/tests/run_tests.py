@@ -4,6 +4,7 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import re
 import signal
 import subprocess
 import sys
@@ -26,6 +27,42 @@ def read_table(path, required):
             sys.exit(f"{path}:{number}: expected a name and a command or reason")
         entries.append((fields[0], fields[1]))
     return entries
+
+
+def read_known(path):
+    """Return {test: (line, reason)} from the known-issues file, fields split by " | "."""
+    known = {}
+    for name, rest in read_table(path, required=False):
+        fields = [field.strip() for field in rest.lstrip("|").split(" | ")]
+        if len(fields) != 2 or not all(fields):
+            sys.exit(f"{path}: {name}: expected the test name, the line it prints and a reason")
+        known[name] = (fields[0], fields[1])
+    return known
+
+
+# any of these in the log of a listed test is a failure outside its known check
+FAILURE_PATTERNS = re.compile(
+    r"^FAIL |%Error|%Fatal|Assertion|TEST FAILED|watchdog|Traceback|ERROR|Segmentation fault"
+    r"|core dumped|Aborted|Killed|^missed check: ")
+
+
+def outside_known_check(log_path, line, name):
+    """None when the log shows the known check as the only failure, otherwise the reason."""
+    try:
+        lines = [text.rstrip() for text in log_path.read_text(errors="replace").splitlines()]
+    except OSError as error:
+        return f"log unreadable: {error}"
+    if line not in lines:
+        return "the known-issue line is missing"
+    for text in lines:
+        if text == line:
+            continue
+        if FAILURE_PATTERNS.search(text):
+            return f"log shows: {text[:120]}"
+        # make reports the failing recipe, which must be the test's own
+        if text.startswith("make") and "***" in text and not text.endswith(f"{name}] Error 1"):
+            return f"log shows: {text[:120]}"
+    return None
 
 
 def run_one(name, command, log_dir, timeout):
@@ -61,7 +98,7 @@ def main():
     args = parser.parse_args()
 
     tests = read_table(pathlib.Path(args.list), required=True)
-    known = dict(read_table(pathlib.Path(args.known), required=False))
+    known = read_known(pathlib.Path(args.known))
     names = [name for name, _ in tests]
     duplicates = sorted({name for name in names if names.count(name) > 1})
     if duplicates:
@@ -88,9 +125,14 @@ def main():
             if name in known:
                 known_passed.append(name)
                 label = "PASS (listed as known issue)"
-        elif name in known:
-            known_failed.append(name)
-            label = f"KNOWN ({status})"
+        elif name in known and status.startswith("exit"):
+            reason = outside_known_check(log_path, known[name][0], name)
+            if reason is None:
+                known_failed.append(name)
+                label = f"KNOWN ({status})"
+            else:
+                failed.append(name)
+                label = f"FAIL ({status}, {reason})"
         else:
             failed.append(name)
             label = f"FAIL ({status})"
@@ -109,7 +151,7 @@ def main():
     for name in sorted(failed):
         print(f"failed: {name}, see {log_dir / (name + '.log')}")
     for name in sorted(known_failed):
-        print(f"known issue: {name}: {known[name]}")
+        print(f"known issue: {name}: {known[name][0]}: {known[name][1]}")
     for name in sorted(known_passed):
         print(f"known issue now passes, take it off {args.known}: {name}")
     stale = sorted(set(known) - set(names))

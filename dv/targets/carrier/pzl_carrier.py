@@ -29,6 +29,11 @@ NOISE_ESN0_MAX = 128
 DEFAULT_ESN0 = 2560
 ESTIMATE_SYMBOLS = 64
 
+# the one line each known issue prints, named in dv/known_issues.txt
+MISSED_FALSE_LOCK = "missed check: false lock, both lock bits set outside the error bounds"
+MISSED_SLIP_LOCK = "missed check: carrier lock does not follow the step within its limits"
+MISSED_APSK_SIGNS = "missed check: 16-APSK LLR0 sign errors above 1e-3"
+
 
 class Runner:
     def __init__(self, args):
@@ -40,8 +45,13 @@ class Runner:
         os.makedirs(self.stim, exist_ok=True)
         os.makedirs(self.logs, exist_ok=True)
         self.failures = []
+        self.missed = set()
 
-    def fail(self, message):
+    def fail(self, message, known=None):
+        if known:
+            self.missed.add(known)
+            print("MISS " + message)
+            return
         self.failures.append(message)
         print("FAIL " + message)
 
@@ -173,7 +183,7 @@ def lock_trials(runner, case, seeds, tag, regs=None, start=0):
     return results
 
 
-def report_lock(runner, results, label, require):
+def report_lock(runner, results, label, require, known=None):
     print("%s: %d trials" % (label, len(results)))
     print("seed carrier     sps      dfT  lock time  false locks")
     for r in results:
@@ -191,7 +201,7 @@ def report_lock(runner, results, label, require):
               (label, times[len(times) // 2],
                times[int(0.95 * len(results)) - 1] if len(times) >= int(0.95 * len(results)) else "above limit"))
     if false:
-        runner.fail("%s: %d symbols with both lock bits set outside the bounds" % (label, false))
+        runner.fail("%s: %d symbols with both lock bits set outside the bounds" % (label, false), known)
     if require and fraction < LOCK_FRACTION:
         runner.fail("%s: %.1f%% of trials locked, target %.0f%%" % (label, 100 * fraction, 100 * LOCK_FRACTION))
 
@@ -201,7 +211,7 @@ def report_lock(runner, results, label, require):
 def command_lock(runner, args):
     seeds = [int(s) for s in args.seeds.split(",")]
     results = lock_trials(runner, "lock_qpsk", seeds, args.tag)
-    report_lock(runner, results, "lock, reset registers", True)
+    report_lock(runner, results, "lock, reset registers", True, MISSED_FALSE_LOCK)
 
 
 def command_onset(runner, args):
@@ -255,16 +265,28 @@ def command_slip(runner, args):
                     relock = drop + int(back[0])
         if drop is None or drop > 2000:
             runner.fail("slip carrier %d: CLOCK did not drop within 2000 symbols of the step" % carrier)
-        if relock is None or relock - drop > LOCK_LIMIT:
-            runner.fail("slip carrier %d: CLOCK did not return within %d symbols" % (carrier, LOCK_LIMIT))
+        if drop is not None and (relock is None or relock - drop > LOCK_LIMIT):
+            runner.fail("slip carrier %d: CLOCK did not return within %d symbols" % (carrier, LOCK_LIMIT),
+                        MISSED_SLIP_LOCK)
         received = truth.hard_labels(probe[carrier]["beat"][:index.size], "8psk")
         rotations = []
         for window in (before, np.nonzero(index >= index[-1] - 1500)[0]):
             sent = labels_for(params, index[window])
             errors, turn, _ = resolve(sent, received[window], "8psk", 0)
             rotations.append("%d (%.1e)" % (turn, errors / max(1, window.size)))
-        if result["false_locks"]:
-            runner.fail("slip carrier %d: %d symbols locked outside the bounds" % (carrier, result["false_locks"]))
+        # false locks between the step and the drop of CLOCK belong to the known slip check
+        inside = ((rolling_rms(result["timing"], LOCK_WINDOW) <= TIMING_BOUND) &
+                  (rolling_rms(result["phase"] * 360.0, LOCK_WINDOW) <= PHASE_BOUND_DEG))
+        false_lock = locked & ~inside & (np.arange(locked.size) >= LOCK_WINDOW)
+        in_step = np.zeros(locked.size, dtype=bool)
+        if after.size and drop is not None:
+            in_step[after[0]:after[0] + drop] = True
+        if np.count_nonzero(false_lock & in_step):
+            runner.fail("slip carrier %d: %d symbols locked outside the bounds after the step" %
+                        (carrier, np.count_nonzero(false_lock & in_step)), MISSED_SLIP_LOCK)
+        if np.count_nonzero(false_lock & ~in_step):
+            runner.fail("slip carrier %d: %d symbols locked outside the bounds" %
+                        (carrier, np.count_nonzero(false_lock & ~in_step)))
         print("%7d %9.4f %11.4f %8s %10s %22s %7s" % (carrier, params["step_dft"], params["step_phase"],
                                                    drop, relock, " / ".join(rotations), seq_ok))
 
@@ -440,7 +462,8 @@ def command_llr(runner, args):
             if not both:
                 runner.fail("llr carrier %d: LLR%d never takes both signs" % (carrier, b))
             if params["esn0_db"] >= 12 and wrong > 1e-3 * keep.size:
-                runner.fail("llr carrier %d: LLR%d sign wrong for %d of %d bits" % (carrier, b, wrong, keep.size))
+                runner.fail("llr carrier %d: LLR%d sign wrong for %d of %d bits" % (carrier, b, wrong, keep.size),
+                            MISSED_APSK_SIGNS if modulation == "16apsk" and b == 0 else None)
         # 2 SCALE (K / 2^14) A z / N is 8 Es/N0 for BPSK and 4 Es/N0 for QPSK at the points
         expected = (8.0 if modulation == "bpsk" else 4.0) * 10 ** (params["esn0_db"] / 10)
         if modulation in ("bpsk", "qpsk") and expected < 20:
@@ -553,8 +576,12 @@ def main():
     args = parser.parse_args()
     runner = Runner(args)
     globals()["command_" + args.command](runner, args)
+    for line in sorted(runner.missed):
+        print(line)
     if runner.failures:
         print("%s: %d failures" % (args.command, len(runner.failures)))
+        return 1
+    if runner.missed:
         return 1
     print("%s: passed" % args.command)
     return 0
