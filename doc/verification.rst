@@ -484,8 +484,8 @@ Test plan
 ---------
 
 Every test runs on both builds with ``make tb-<test>``, except
-``seq_wrap``, which needs ``2.2 x 65,536 x N`` cycles and runs on the small
-build only. ``TB_SEED`` sets the seed (1 by default), and a log per test
+``seq_wrap`` and ``counter_limits``, which need about ``65,536 x N`` cycles
+or more and run on the small build only. ``TB_SEED`` sets the seed (1 by default), and a log per test
 and build is written to ``build/tb/logs``. The stream tests loop their
 stimulus so that no carrier sees gaps at the end.
 
@@ -516,6 +516,10 @@ stimulus so that no carrier sees gaps at the end.
    * - ``seq_wrap``
      - ``wrap`` looped with backpressure until the sequence numbers wrap. At
        least one carrier wraps from 65535 to 0
+   * - ``counter_limits``
+     - ``random_qpsk`` with every slot a gap for ``66,000 N`` cycles, then
+       every sample on a wrong slot for 66,000 cycles. ``GAPS`` of every
+       enabled carrier and ``SLOT_ERRORS`` read 65535 and hold there
    * - ``isolation``
      - ``isolation_a``, reset, ``isolation_b``. The beats of carrier 3 are
        bit-identical in both runs
@@ -536,6 +540,13 @@ stimulus so that no carrier sees gaps at the end.
        a write to set 2 and a write to set 5 are both refused with
        ``PSLVERR``, as the model predicts, and the words read back
        unchanged (review case DR-17)
+   * - ``limits``
+     - ``random_mixed`` with drops allowed. ``RHO_MIN`` = 0 and the largest
+       ``TLOOP`` gains on every carrier, ``AGC`` with the largest and the
+       smallest ``REF``, ``RING`` 0x001, 0x002, 0x003 and 0x7FF committed
+       on the 16-APSK carriers, then a stalled sink with ``DROPS`` cleared
+       20 times, after which no ``DROPS`` reads above 64. Every beat
+       matches the model
    * - ``reconfig``
      - Marked commits of ``STEP``, ``TLOOP`` and ``CLOOP`` on one carrier
        while the others run. Every beat of every carrier matches
@@ -558,6 +569,113 @@ stimulus so that no carrier sees gaps at the end.
        reserved bits of every writable register, the 24-cycle ``RING``
        stall, coefficient sign extension, ``irq`` against ``IRQ_ENABLE``,
        and a counter clear in each phase of a steady gap increment
+
+Test accounting
+~~~~~~~~~~~~~~~
+
+``dv/tests/run_tests.py`` runs the entries of ``dv/tests/list.txt``, each
+under the time limit ``TEST_TIMEOUT``, and writes one log per test to
+``build/infra/test``. A test passes when its command returns 0.
+
+A test that is expected to fail is listed in ``dv/known_issues.txt`` with
+the one line that it prints for the check it misses and the reason. Such a
+test does not fail ``make test`` only when its command returns a non-zero
+status, its log contains that exact line, and the log shows no other
+failure: no ``FAIL`` line, no other ``missed check`` line, no simulator
+error, assertion, ``TEST FAILED``, watchdog, Python traceback or crash, and
+no ``make`` error other than the one for the test's own target. A time-out
+or a build error of a listed test therefore fails ``make test`` as in any
+other test. A listed test that passes is reported, so that its line can be
+taken off the list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Line printed for the missed check
+   * - ``tgt-lock-short``
+     - ``missed check: false lock, both lock bits set outside the error
+       bounds``
+   * - ``tgt-slip``
+     - ``missed check: carrier lock does not follow the step within its
+       limits``, for ``CLOCK`` returning later than 8,000 symbols after its
+       drop and for false lock between the step and that drop. A false
+       lock anywhere else is an ordinary failure
+   * - ``tgt-llr``
+     - ``missed check: 16-APSK LLR0 sign errors above 1e-3``, for the
+       16-APSK carrier's ``b0`` only
+
+Coverage
+--------
+
+``make coverage`` reads the coverage files that ``make test`` writes, one
+per top-level test and build (``build/tb/logs/<test>-n<N>.dat``), so the
+suite runs only once. The testbench binaries are built with
+``--coverage-line`` and ``--coverage-user``. The target writes
+``build/coverage/report.txt`` with the sections data, files, totals,
+exclusions and cover points, and every code point that was not hit. It
+fails when a coverage file is missing or older than a testbench binary or
+any source of it, when a section is empty, when an exclusion matches no
+point, when a cover point is not hit, and when a figure is below 90%. CI
+runs it after ``make test``.
+
+Only the RTL in ``rtl/`` is counted, over all instances and both builds.
+Line coverage counts every source line that Verilator assigns to a
+statement block or to a branch, and a line is hit when any point that
+contains it was executed. Branch coverage counts both arms of every ``if``
+and of every conditional operator that Verilator instruments, and every
+``case`` item. The generated sine table
+(``rtl/include/pzl_sine_table.vh``) is reported apart and held to the same
+90%, so that its 1,025 ``case`` items do not weigh on the figures of the
+hand-written RTL. The unit tests and the target checks do not contribute.
+
+``dv/coverage/exclusions.txt`` lists the points that are left out, one per
+line, by file, by a regular expression on the source line of the point and
+with the reason, so that an entry survives when the lines move. Only
+unreachable code may be listed.
+
+The cover points are the cover properties of ``pzl_cover_points``
+(``dv/checkers/pzl_cover_points.sv``), bound to ``pzl_demod``. They follow
+the configuration from the APB writes as :doc:`interface` defines them and
+read ``ctx_pending``, ``ctx_direct_apply``, the ingress event strobes and
+the FIFO levels of the egress.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Event
+   * - ``c_mod_*``
+     - An output beat of each modulation
+   * - ``c_mu_*``
+     - An output beat of a carrier whose active ``CFG.MU`` is 1, 0 and -1
+   * - ``c_ratio_2_2``, ``c_ratio_4_0``
+     - An output beat of a carrier whose active ``STEP`` is within one LSB
+       of 2.2 or 4.0 samples per symbol
+   * - ``c_commit_marked``
+     - A marked apply that keeps the carrier enabled
+   * - ``c_commit_marked_disable``
+     - A disable of a running carrier
+   * - ``c_commit_enable``
+     - A direct apply that enables a carrier
+   * - ``c_commit_stays_disabled``
+     - A commit to a disabled carrier that leaves it disabled
+   * - ``c_commit_direct_running``, ``c_commit_direct_empty``
+     - A direct apply while samples flow, and with the pipeline empty
+   * - ``c_commit_ignored``
+     - A 1 in ``COMMIT`` for a carrier whose commit is pending
+   * - ``c_shadow_refused``
+     - A shadow write refused because the carrier's commit is pending
+   * - ``c_resync_under_traffic``, ``c_resync_done``
+     - A resync write while samples flow, and the end of a resync
+   * - ``c_gap``, ``c_slot_error``, ``c_drop``
+     - A gap token, a slot error, and a beat with ``DROP`` set
+   * - ``c_fifo_full``, ``c_fifo_emptied``
+     - A carrier FIFO at 16 entries, and a FIFO read down to empty
+   * - ``c_reset_under_traffic``
+     - ``rst_n_sync`` falling within 127 cycles of an accepted sample
 
 Carrier and demapper targets
 ----------------------------

@@ -104,7 +104,8 @@ module pzl_cover_points #(
     end
   end
 
-  // commit cases, decided when pending clears
+  // commit cases, decided when pending clears. A disable clears through the direct apply once the
+  // carrier is idle, so it is told apart by the enable alone.
   logic [NUM_CARRIERS-1:0] done_marked_change;
   logic [NUM_CARRIERS-1:0] done_marked_disable;
   logic [NUM_CARRIERS-1:0] done_enable;
@@ -122,7 +123,7 @@ module pzl_cover_points #(
       was_on  = active_cfg[c][PZL_CFG_ENABLE_BIT];
       will_on = commit_cfg[c][PZL_CFG_ENABLE_BIT];
       done_marked_change[c]  = done && !direct_q[c] && was_on && will_on;
-      done_marked_disable[c] = done && !direct_q[c] && was_on && !will_on;
+      done_marked_disable[c] = done && was_on && !will_on;
       done_enable[c]         = done && direct_q[c] && !was_on && will_on;
       done_stays_disabled[c] = done && direct_q[c] && !was_on && !will_on;
       done_direct_running[c] = done && direct_q[c] && !empty_at_direct[c];

@@ -403,6 +403,101 @@ package pzl_tb_tests_pkg;
     endtask
   endclass
 
+  // loop gains, gains and ring ratios at the ends of their fields, every beat against the model
+  class pzl_test_limits extends pzl_test;
+    function new(pzl_env environment);
+      super.new(environment);
+    endfunction
+
+    task commit_all(int mask);
+      env.write_ok(REG_COMMIT, mask);
+      env.wait_commit_clear(mask, env.marked_commit_limit());
+    endtask
+
+    virtual task body();
+      int all = (1 << num_carriers) - 1;
+      int apsk = 0;
+      int drops;
+      int rings[4] = '{'h001, 'h002, 'h003, 'h7FF};
+      env.scoreboard.drops_allowed = 1;
+      env.source.loop = 1;
+      env.start("random_mixed");
+      env.wait_cycles(3000);
+      for (int c = 0; c < num_carriers; c++)
+        if (((env.shadow_cfg[c] >> 1) & 3) == 3) apsk |= 1 << c;
+      if (apsk == 0) fail("no 16-APSK carrier in random_mixed");
+
+      // largest loop gains and no magnitude clamp
+      env.write_ok(REG_RHO_MIN, 0);
+      for (int c = 0; c < num_carriers; c++)
+        env.write_ok(carrier_reg(c, CREG_TLOOP), 'h00FF_00FF);
+      commit_all(all);
+      env.wait_cycles(4000);
+
+      // gain driven up, then down
+      env.write_ok(REG_AGC, 'h000F_1FFF);
+      env.wait_cycles(4000);
+      env.write_ok(REG_AGC, 'h000F_0001);
+      env.wait_cycles(4000);
+
+      // ring ratios at both ends of the field
+      foreach (rings[k]) begin
+        for (int c = 0; c < num_carriers; c++)
+          if (apsk[c]) env.write_ok(carrier_reg(c, CREG_RING), rings[k]);
+        commit_all(apsk);
+        env.wait_cycles(1500);
+      end
+
+      // drop counters cleared while the sink stalls
+      env.sink.ready_percent = 0;
+      for (int k = 0; k < 20; k++) begin
+        env.wait_cycles(20 * num_carriers);
+        for (int c = 0; c < num_carriers; c++) env.write_ok(carrier_reg(c, CREG_DROPS), 0);
+      end
+      env.sink.ready_percent = 100;
+      for (int c = 0; c < num_carriers; c++) begin
+        env.read_value(carrier_reg(c, CREG_DROPS), drops);
+        if (drops > 64) fail($sformatf("carrier %0d: DROPS %0d soon after a clear", c, drops));
+      end
+      env.drain();
+      if (env.scoreboard.dropped.sum() == 0) fail("the stalled sink caused no drop");
+    endtask
+  endclass
+
+  // gap and slot-error counters held at their saturation value
+  class pzl_test_counter_limits extends pzl_test;
+    function new(pzl_env environment);
+      super.new(environment);
+    endfunction
+
+    virtual task body();
+      int mask;
+      int value;
+      env.source.loop = 1;
+      env.start("random_qpsk");
+      mask = env.enabled_mask();
+      env.wait_cycles(2000);
+
+      env.source.gap_ppm = 1000000;
+      env.wait_cycles(66000 * num_carriers);
+      env.source.gap_ppm = 0;
+      for (int c = 0; c < num_carriers; c++)
+        if (mask[c]) begin
+          if (env.gaps_seen[c] < 65535) fail($sformatf("carrier %0d: only %0d gaps", c, env.gaps_seen[c]));
+          env.expect_read(carrier_reg(c, CREG_GAPS), 65535);
+        end
+
+      env.source.slot_error_ppm = 1000000;
+      env.wait_cycles(66000);
+      env.source.slot_error_ppm = 0;
+      if (env.slot_errors_seen < 65535) fail($sformatf("only %0d slot errors", env.slot_errors_seen));
+      env.expect_read(REG_SLOT_ERRORS, 65535);
+      env.write_ok(REG_CTRL, 1);
+      env.wait_cycles(3000);
+      env.drain();
+    endtask
+  endclass
+
   class pzl_test_reconfig extends pzl_test;
     function new(pzl_env environment);
       super.new(environment);
@@ -640,6 +735,10 @@ package pzl_tb_tests_pkg;
       expect_mask(REG_TLOCK, 'h000F_FFFF, 'h0008_2040);
       expect_mask(REG_CLOCK, 'h000F_FFFF, 'h0008_4060);
       expect_mask(REG_EST, 'h00FF_FFFF, 'h0010_0A08);
+      env.read_value(REG_LLR_SCALE, data);
+      expect_mask(REG_LLR_SCALE, 'h0000_FFFF, data);
+      env.read_value(REG_RHO_MIN, data);
+      expect_mask(REG_RHO_MIN, 'h0000_FFFF, data);
       expect_mask(carrier_reg(1, CREG_CFG), 'hFF, CFG_RESET);
       expect_mask(carrier_reg(1, CREG_STEP), -1, 'h8000_0000);
       expect_mask(carrier_reg(1, CREG_TLOOP), 'h1FFF_1FFF, 'h0C80_0A80);
@@ -974,6 +1073,14 @@ package pzl_tb_tests_pkg;
       end
       "shadow_set": begin
         pzl_test_shadow_set t = new(env);
+        test = t;
+      end
+      "limits": begin
+        pzl_test_limits t = new(env);
+        test = t;
+      end
+      "counter_limits": begin
+        pzl_test_counter_limits t = new(env);
         test = t;
       end
       "reconfig": begin

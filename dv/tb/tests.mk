@@ -17,7 +17,7 @@ TB_SOURCES := \
   $(TB_DIR)/pzl_tb_timing_probe.sv
 
 TB_FLAGS := --binary --timing --assert -O3 --x-assign unique --x-initial unique \
-  --coverage-line --coverage-user --timescale 1ns/1ps --top-module pzl_tb_top -Irtl/include -Idv/model \
+  --coverage-user --timescale 1ns/1ps --top-module pzl_tb_top -Irtl/include -Idv/model \
   -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-IMPLICITSTATIC \
   -CFLAGS -I$(CURDIR)/dv/model -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 \
   --build-jobs 2 -j 2
@@ -28,13 +28,14 @@ TB_SCENARIOS := $(basename $(notdir $(wildcard $(TB_CASES)/*.json)))
 TB_STIM_N8 := $(patsubst %,$(TB_STIM)/%-n8.bin,$(TB_SCENARIOS))
 TB_STIM_N32 := $(patsubst %,$(TB_STIM)/%-n32.bin,$(TB_SCENARIOS))
 
-# tests on both builds; seq_wrap needs 2.2 * 65,536 * N cycles, so it runs at N = 8 only
+# tests on both builds; seq_wrap and counter_limits need about 65,536 * N cycles, so they run at
+# N = 8 only
 TB_TESTS := random_qpsk random_mixed ratio_edges nco_drift all_zero gaps backpressure \
-  isolation commit_disabled disable_reenable pending_write shadow_set reconfig resync resync_idle \
+  isolation commit_disabled disable_reenable pending_write shadow_set limits reconfig resync resync_idle \
   reset_mid rand_init apb_rules
-TB_TESTS_N8_ONLY := seq_wrap
+TB_TESTS_N8_ONLY := seq_wrap counter_limits
 
-.PHONY: tb-build-n8 tb-build-n32 tb-stim tb-all tb-clean tb-ser tb-coverage tb-generator \
+.PHONY: tb-build-n8 tb-build-n32 tb-stim tb-all tb-clean tb-ser tb-generator \
   $(addprefix tb-,$(TB_TESTS) $(TB_TESTS_N8_ONLY))
 
 # the stimulus is made with the binary, so that tests started in parallel find it in place
@@ -43,9 +44,12 @@ tb-build-n32: build/tb-n32/Vpzl_tb_top $(TB_STIM_N32)
 
 TB_DUT_DEPS := $(wildcard rtl/*.v rtl/*.f rtl/include/*.vh dv/checkers/*.sv dv/tech/*.v)
 
+# line and branch coverage for make coverage, only in the binaries that make test runs
+TB_COVERAGE_FLAGS := --coverage-line
+
 build/tb-n%/Vpzl_tb_top: $(TB_SOURCES) $(TB_MODEL_SRC) $(wildcard dv/model/*.h) $(TB_DUT_DEPS) $(TB_DUT_F)
 	@mkdir -p build/tb-n$*
-	$(TB_VERILATOR) $(TB_FLAGS) -GNUM_CARRIERS=$* -Mdir build/tb-n$* -o Vpzl_tb_top \
+	$(TB_VERILATOR) $(TB_FLAGS) $(TB_COVERAGE_FLAGS) -GNUM_CARRIERS=$* -Mdir build/tb-n$* -o Vpzl_tb_top \
 	  -f $(TB_DUT_F) $(TB_SOURCES) $(TB_MODEL_SRC)
 
 tb-stim: $(TB_STIM_N8) $(TB_STIM_N32)
@@ -63,9 +67,9 @@ define tb_run
 	@if build/tb-n$(2)/Vpzl_tb_top +TEST=$(1) +SEED=$(TB_SEED) +STIM_DIR=$(TB_STIM) \
 	  +verilator+coverage+file+$(TB_LOGS)/$(1)-n$(2).dat $(3) \
 	  > $(TB_LOGS)/$(1)-n$(2).log 2>&1; then \
-	  echo "PASS $(1) n$(2)"; \
+	  echo "PASS $(1) n$(2) seed $(TB_SEED)"; \
 	else \
-	  tail -30 $(TB_LOGS)/$(1)-n$(2).log; echo "FAIL $(1) n$(2)"; exit 1; \
+	  tail -30 $(TB_LOGS)/$(1)-n$(2).log; echo "FAIL $(1) n$(2) seed $(TB_SEED)"; exit 1; \
 	fi
 endef
 
@@ -78,7 +82,7 @@ $(addprefix tb-,$(TB_TESTS)): tb-%: tb-build-n8 tb-build-n32 tb-stim
 	exit $$status
 
 $(addprefix tb-,$(TB_TESTS_N8_ONLY)): tb-%: tb-build-n8 tb-stim
-	@$(MAKE) --no-print-directory -f $(TB_DIR)/tests.mk tb-run-$*-8
+	@$(MAKE) --no-print-directory -f $(TB_DIR)/tests.mk tb-run-$*-8 TB_EXTRA="$(TB_EXTRA)"
 
 tb-run-%:
 	$(call tb_run,$(call tb_test_of,$*),$(call tb_carriers_of,$*),$(TB_EXTRA))
@@ -102,9 +106,6 @@ tb-ser: tb-build-n8 tb-build-n32 tb-stim
 	  $(TB_PYTHON) dv/gen/pzl_measure.py --sidecar $(TB_STIM)/random_qpsk-n$$n.json \
 	    --beats $(TB_LOGS)/ser-n$$n.beats --skip 700; \
 	done
-
-tb-coverage:
-	verilator_coverage --write $(TB_LOGS)/merged.dat $(wildcard $(TB_LOGS)/*.dat)
 
 tb-clean:
 	rm -rf $(TB_BUILD) build/tb-n8 build/tb-n32
