@@ -677,6 +677,41 @@ the FIFO levels of the egress.
    * - ``c_reset_under_traffic``
      - ``rst_n_sync`` falling within 127 cycles of an accepted sample
 
+Coverage results
+~~~~~~~~~~~~~~~~
+
+Figures from ``make coverage`` after the top-level tests of ``make test``
+(40 coverage files). ``dv/coverage/exclusions.txt`` has one entry, the
+``default`` arm of the sine table, whose ``case`` lists all 1,024 values of
+its 10-bit index. Every cover point was hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Code
+     - Line
+     - Branch
+     - Target
+   * - Hand-written RTL
+     - 99.8% (2,290 of 2,295)
+     - 98.1% (776 of 791)
+     - 90%
+   * - Generated sine table
+     - 100% (1,027 of 1,027)
+     - 100% (1,024 of 1,024)
+     - 90%
+
+The points that are not hit are written to the report. They are the
+saturation arms of the ingress sample and gain limits, the detector output,
+the reciprocal normalizer's clip and zero product, the interpolator's lower
+interval limit, the estimator's radicand limit and the drop counter, a
+slot-error clear in the cycle of a slot error, and the normalization shift
+of 1 in the ring-ratio unit, which no ``RING`` value of the tests reaches. The
+``limits`` test drives the loop gains, ``AGC`` and ``RING`` to the ends of
+their fields but does not reach these arms, and ``DROPS`` cannot be driven to
+65,535 because the scoreboard matches sequence numbers modulo 65,536.
+
 Carrier and demapper targets
 ----------------------------
 
