@@ -31,8 +31,8 @@ TB_STIM_N32 := $(patsubst %,$(TB_STIM)/%-n32.bin,$(TB_SCENARIOS))
 # tests on both builds; seq_wrap and counter_limits need about 65,536 * N cycles, so they run at
 # N = 8 only
 TB_TESTS := random_qpsk random_mixed ratio_edges nco_drift all_zero gaps backpressure \
-  isolation commit_disabled disable_reenable pending_write shadow_set limits reconfig resync resync_idle \
-  reset_mid rand_init apb_rules
+  isolation commit_disabled disable_reenable pending_write shadow_set limits reconfig resync \
+  resync_idle reset_mid rand_init apb_rules
 TB_TESTS_N8_ONLY := seq_wrap counter_limits
 
 .PHONY: tb-build-n8 tb-build-n32 tb-stim tb-all tb-clean tb-ser tb-generator \
@@ -82,7 +82,7 @@ $(addprefix tb-,$(TB_TESTS)): tb-%: tb-build-n8 tb-build-n32 tb-stim
 	exit $$status
 
 $(addprefix tb-,$(TB_TESTS_N8_ONLY)): tb-%: tb-build-n8 tb-stim
-	@$(MAKE) --no-print-directory -f $(TB_DIR)/tests.mk tb-run-$*-8 TB_EXTRA="$(TB_EXTRA)"
+	@$(MAKE) --no-print-directory -f $(TB_DIR)/tests.mk tb-run-$*-8
 
 tb-run-%:
 	$(call tb_run,$(call tb_test_of,$*),$(call tb_carriers_of,$*),$(TB_EXTRA))
