@@ -107,6 +107,7 @@ $(ELAB_TARGETS): elab-%: check-files
 -include dv/targets/*/targets.mk
 -include syn/synth.mk
 -include syn/power.mk
+-include dv/formal/formal.mk
 
 # the testbench builds are shared by many tests, so they are built once up front
 ifneq ($(wildcard dv/tb/tests.mk),)

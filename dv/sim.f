@@ -11,3 +11,4 @@ dv/checkers/pzl_cpr_checker.sv
 dv/checkers/pzl_demap_checker.sv
 dv/checkers/pzl_ctx_checker.sv
 dv/checkers/pzl_top_checker.sv
+dv/checkers/pzl_formal_props.sv

@@ -1,0 +1,33 @@
+[tasks]
+iso_beats bmc
+iso_config bmc
+iso_cover cover
+
+[options]
+bmc: mode bmc
+cover: mode cover
+multiclock on
+depth 30
+timeout 420
+
+[engines]
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_verilog -formal pzl_formal_clock.v
+iso_beats: read_slang -D QUIET_BUS -D CHECK_ISO_BEATS -f pzl_formal_iso.f
+iso_config: read_slang -D CHECK_ISO_CONFIG -f pzl_formal_iso.f
+iso_cover: read_slang -D QUIET_BUS -D COVER -f pzl_formal_iso.f
+prep -top pzl_formal_iso
+techmap t:$shiftx t:$bmux t:$demux
+opt -fast
+setundef -anyseq
+
+[files]
+rtl ../../rtl
+tech ../tech
+pzl_formal_clock.v
+pzl_formal_apb.sv
+pzl_formal_iso.sv
+pzl_formal_iso.f
