@@ -902,3 +902,255 @@ still pass.
        abc pdr
 
 A full run with ``MUTANT_JOBS=2`` takes about 11 minutes of wall-clock time.
+
+Formal
+------
+
+The formal proofs run with SymbiYosys on ``pzl_ctx`` of the small build
+(``N`` = 8). Carriers 0 and 1 are live and the other six are held disabled:
+no token, report or gap names them and no ``COMMIT`` write sets their bits.
+``pzl_ctx`` decides the content, order, sequence number and drop flag of
+every beat and holds pending and direct apply, so the properties are stated
+at its ports and at the block's output port, which it drives. The harnesses
+use only the unit ports of :doc:`microarchitecture` and the register map of
+:doc:`interface`, so the rework of the per-carrier storage does not touch
+them.
+
+A proof of the whole chain was not attempted. The small build elaborates to
+about 7,000 word-level cells with 180 multipliers, and a sample reaches the
+FIFO write 104 cycles after acceptance, so one symbol already needs more than
+110 cycles of two copies. No datapath block is abstracted, and the isolation
+of the units in front of ``pzl_ctx`` rests on simulation (``tb-isolation``
+and the unit tests), not on a proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - File
+     - Contents
+   * - ``dv/formal/pzl_formal_ctx.sv``
+     - One ``pzl_ctx`` with the model of every property below except
+       isolation
+   * - ``dv/formal/pzl_formal_iso.sv``
+     - Two copies of ``pzl_ctx`` that share one carrier's stimulus
+   * - ``dv/formal/pzl_formal_apb.sv``
+     - APB requester, a setup phase followed by an access phase that waits
+       for ``pready``
+   * - ``dv/formal/pzl_formal_clock.v``
+     - Clock that toggles on every solver step, read with ``read_verilog
+       -formal`` because it uses ``$global_clock``
+   * - ``dv/formal/pzl_ctx_seq.sby``, ``pzl_ctx_iso.sby``
+     - Tasks, depths and engines
+   * - ``dv/formal/formal.mk``, ``pzl_formal_report.sh``
+     - ``make formal`` and its summary
+   * - ``dv/checkers/pzl_formal_props.sv``
+     - The concurrent form of every single-copy property, bound to
+       ``pzl_ctx`` in every simulation
+
+Every input of the unit is registered in the harness, so it changes only at
+a rising clock edge. The clock gates of the shadow registers and of the FIFO
+tiles are latches, so every task runs with ``multiclock on`` and takes two
+solver steps per clock cycle. The harness resets the unit in the first cycle
+only, and registers without reset (the FIFO storage) start at any value.
+Yosys-slang takes neither ``$anyconst`` nor ``(* anyconst *)``, so a value
+chosen once (the tracked carrier and sequence number, the sink mode) is an
+input captured in the first cycle and held.
+
+Environment
+~~~~~~~~~~~
+
+The tokens and reports of the other units are free inputs, constrained only
+as listed. A constraint that the specification does not state is marked as
+a restriction of the proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Constraint
+   * - ``dmp_*`` tokens
+     - Carrier 0 or 1, any cycle, any content. The specified spacing of
+       ``2N`` cycles is not assumed, so the FIFO sees up to one symbol per
+       cycle
+   * - ``*_applied_*``, ``ing_gap_*``
+     - Carrier 0 or 1. In the pending tasks only for a carrier that is not
+       idle while the pipeline is not empty, with idle and empty followed
+       from ``ctx_direct_apply``, ``ing_applied_valid`` and ``ing_idle`` as
+       `Idle and empty` in :doc:`datapath` defines them
+   * - ``ing_idle``, ``m_axis_tready``
+     - Free. ``m_axis_tready`` is held high when the sink mode chosen in the
+       first cycle is "no backpressure"
+   * - ``ing_active_enable``
+     - Free for carriers 0 and 1, low for the others
+   * - Lock, status, estimate and readback inputs
+     - Zero
+   * - APB
+     - Free accesses, except that ``RING`` is never written (restriction:
+       the ring-ratio unit is arithmetic and its 24-cycle stall would let
+       the two copies' buses drift apart) and ``DROPS`` is never written
+       (restriction: a clear would reset the counter the drop count is
+       compared with)
+
+The beats of ``pzl_ctx`` depend on no APB input. ``make formal`` checks this
+on the netlist first (run ``cone``): the input cone of ``m_axis_tdata`` and
+``m_axis_tvalid`` may contain only ``clk``, ``rst_n``, ``m_axis_tready`` and
+the ``dmp_*`` token without ``dmp_apply``. The FIFO tasks can therefore keep
+the bus idle (``fifo``, ``content``) or limit it to ``DROPS`` reads
+(``drop_count``) without losing a case, and the check fails if the storage
+rework adds such a path. The ``pending_drain`` task limits the bus to
+``CFG`` and ``COMMIT`` writes of the live carriers.
+
+Properties
+~~~~~~~~~~
+
+Each property has the same name in the harness and in
+``pzl_formal_props.sv``. A beat is a cycle with ``m_axis_tvalid`` and
+``m_axis_tready`` high. Per carrier the model counts the tokens written
+(``dmp_valid``), the sequence number expected next at the sink and the
+symbols skipped at the sink.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 58
+
+   * - Property
+     - Run
+     - Statement
+   * - ``pzl_formal_sequence``
+     - ``ctx-fifo``
+     - A beat's ``SEQ`` lies between the expected number and the last
+       number written, so it is never a repeat, never out of order and never
+       a symbol that was not written
+   * - ``pzl_formal_fifo_read``
+     - ``ctx-fifo``
+     - While ``m_axis_tvalid`` is high, the beat is of a live carrier and its
+       ``SEQ`` was written. A read of an empty FIFO would present a stale or
+       uninitialized word and fail here
+   * - ``pzl_formal_drop_flag``
+     - ``ctx-fifo``
+     - ``DROP`` is set exactly when the beat's ``SEQ`` skips the expected
+       number
+   * - ``pzl_formal_no_drop``
+     - ``ctx-fifo``
+     - Without backpressure no beat carries ``DROP``
+   * - ``pzl_formal_content``
+     - ``ctx-content``
+     - The beat with the tracked carrier and ``SEQ`` carries bits
+       ``[31:0]`` of exactly the token that took that number
+   * - ``pzl_formal_drop_count``
+     - ``ctx-drop_count``
+     - A ``DROPS`` read returns at least the symbols skipped at the sink and
+       at most that plus the symbols written and not yet delivered, so no
+       symbol is lost without being counted
+   * - ``pzl_formal_pending_idle``
+     - ``ctx-pending``
+     - A commit written in ``t`` to a carrier idle in ``t + 1`` reads 0 in
+       ``COMMIT`` (``ctx_pending``) from ``t + 3``
+   * - ``pzl_formal_pending_marked``
+     - ``ctx-pending``
+     - Pending of an enabling commit clears in the cycle after its report
+       set, including the FIFO write of the ``dmp_apply`` symbol, is
+       complete
+   * - ``pzl_formal_pending_disable``
+     - ``ctx-pending_drain``
+     - A disable is pending no later than ``DRAIN - 1`` cycles after the
+       ingress report of its last sample, which is one cycle after the
+       direct apply at idle
+   * - ``pzl_formal_iso_beats``
+     - ``iso-beats``
+     - The two copies receive the same tokens of the shared carrier and
+       independent tokens of the other carrier, with independent sinks. The
+       beats of the shared carrier with the tracked ``SEQ`` are equal in
+       every bit, ``DROP`` included when neither sink applies backpressure
+   * - ``pzl_formal_iso_config``
+     - ``iso-config``
+     - The two copies see the same APB accesses, except that the other
+       carrier's registers are written with independent offsets and data and
+       its ``COMMIT`` bit is independent, and independent reports, gaps and
+       ``ing_active_enable`` for the other carrier. The shared carrier's
+       shadow fields, ``ctx_pending`` and ``ctx_direct_apply``, the global
+       registers and ``pready`` are equal in both copies
+
+Drop flags under backpressure are not compared between the copies, because
+:doc:`interface` lets the shared arbitration decide which symbols are
+dropped. ``ctx_align_hold`` is not compared either, because a direct apply of
+the other carrier holds the slot counter for every carrier. The two
+isolation properties have no concurrent form, since one simulation has one
+copy.
+
+The concurrent forms follow the same model over all ``N`` carriers. The
+drop count form stops comparing a carrier after its counter is written or
+saturates, and the content form follows one symbol per carrier at a time
+from its write to its beat.
+
+Depths
+~~~~~~
+
+Every task other than ``cone`` is a bounded proof from reset with
+``abc bmc3``, and each cover task must reach all its covers with smtbmc and
+yices. A depth is given in clock cycles, reset cycle included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Run
+     - Depth
+     - What the depth covers
+   * - ``ctx-fifo``, ``ctx-content``, ``ctx-drop_count``
+     - 12
+     - Up to ten tokens after reset, beats of both carriers, the output
+       queue filling under backpressure and reads of words written a few
+       cycles earlier. It does not reach a full FIFO (20 symbols of one
+       carrier), a drop or a pointer wrap, which need 22 and more cycles.
+       Each of these runs slowed down sharply from about 11 cycles on with
+       abc bmc3, smtbmc with yices, bitwuzla and boolector, and abc pdr did
+       not converge
+   * - ``iso-beats``
+     - 8
+     - The first beats of the shared carrier with tokens of the other
+       carrier around them. Two copies reach only 8 cycles in the time
+       budget
+   * - ``ctx-fifo_cover``
+     - 12
+     - A beat of each carrier, the tracked beat and a stalled beat are
+       reachable, so the FIFO runs are not vacuous
+   * - ``iso-cover``
+     - 8
+     - The tracked beat is reached in both copies, and a beat of the other
+       carrier meets the shared carrier's beat in the second copy
+   * - ``ctx-pending``
+     - 60
+     - The earliest commit completes in cycle 3 and is checked in cycle 6.
+       Sixty cycles allow several commit, report and direct-apply rounds
+       for both carriers
+   * - ``ctx-pending_drain``
+     - 206
+     - The earliest disable report is in cycle 12 (enable written and
+       applied, then the disable written), and its bound ends in cycle 203
+   * - ``iso-config``
+     - 12
+     - Up to five APB accesses per copy, enough to write ``CFG``, commit and
+       apply the shared carrier while the other carrier is written and
+       committed differently
+
+The draining row of the commit bounds (``t + 2 + DRAIN``) cannot be reached
+at the unit, because a further commit of a carrier is ignored while its
+disable is pending and the disable clears only once the carrier is idle. The
+drain length is therefore checked from the disable report by
+``pzl_formal_pending_disable``, and the marked rows, whose cycle bounds
+depend on the ingress and the interpolator, are checked from their report
+sets by ``pzl_formal_pending_marked``.
+
+Running
+~~~~~~~
+
+``make formal`` removes ``build/formal``, runs the tasks with
+``FORMAL_JOBS`` (2) in parallel and prints one line per property with its
+result and scope, for example ``formal: ctx-fifo pzl_formal_sequence PASS,
+bounded, 12 cycles from reset``. It fails when any run fails, ends in an
+error or a time-out (420 s per task), or leaves a property without a result.
+Each run's log and counterexample are in ``build/formal/<run>``.
+

@@ -101,8 +101,7 @@ module pzl_formal_props #(
     logic [          7:0] drain;
     logic [          6:0] reports;
     logic                 fifo_report;
-    logic                 commit_seen;
-    logic [          8:0] drain_age;
+    logic [          8:0] disable_age;
 
     wire                  idle = !enabled && drain == 8'd0;
     wire [           6:0] report_set = reports | {fifo_report, report_hit};
@@ -120,8 +119,7 @@ module pzl_formal_props #(
         drain         <= '0;
         reports       <= '0;
         fifo_report   <= 1'b0;
-        commit_seen   <= 1'b0;
-        drain_age     <= '0;
+        disable_age   <= '0;
       end else begin
         // symbols written and delivered
         if (token) written <= written + 1'b1;
@@ -154,11 +152,10 @@ module pzl_formal_props #(
         fifo_report <= token && dmp_apply;
         reports     <= ctx_pending[c] ? report_set : 7'd0;
 
-        // age of a commit to a disabled carrier
-        commit_seen <= commit_accepted;
-        if (commit_seen && !enabled) drain_age <= 9'd2;
-        else if (drain_age != 9'd0 && ctx_pending[c]) drain_age <= drain_age + 1'b1;
-        else drain_age <= 9'd0;
+        // age of a disable from the ingress report of its last sample
+        if (report_hit[0] && ctx_pending[c] && !shadow_enable) disable_age <= 9'd1;
+        else if (disable_age != 9'd0 && ctx_pending[c]) disable_age <= disable_age + 1'b1;
+        else disable_age <= 9'd0;
       end
     end
 
@@ -199,9 +196,9 @@ module pzl_formal_props #(
     assert property (@(posedge clk) disable iff (!rst_n)
         ctx_pending[c] && shadow_enable && report_set == 7'h7F |=> !ctx_pending[c]);
 
-    pzl_formal_pending_drain :
+    pzl_formal_pending_disable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ctx_pending[c] && drain_age != 9'd0 |-> drain_age <= 9'(2 + PZL_DRAIN_CYCLES));
+        ctx_pending[c] && disable_age != 9'd0 |-> disable_age <= 9'(PZL_DRAIN_CYCLES - 2));
   end
 
 endmodule

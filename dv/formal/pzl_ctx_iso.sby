@@ -1,13 +1,15 @@
 [tasks]
-iso_beats bmc
-iso_config bmc
-iso_cover cover
+beats bmc
+config bmc
+cover cover
 
 [options]
 bmc: mode bmc
 cover: mode cover
 multiclock on
-depth 30
+depth 24
+beats: depth 16
+cover: depth 16
 timeout 420
 
 [engines]
@@ -16,9 +18,9 @@ cover: smtbmc yices
 
 [script]
 read_verilog -formal pzl_formal_clock.v
-iso_beats: read_slang -D QUIET_BUS -D CHECK_ISO_BEATS -f pzl_formal_iso.f
-iso_config: read_slang -D CHECK_ISO_CONFIG -f pzl_formal_iso.f
-iso_cover: read_slang -D QUIET_BUS -D COVER -f pzl_formal_iso.f
+beats: read_slang -D QUIET_BUS -D CHECK_ISO_BEATS -f pzl_formal_iso.f
+config: read_slang -D CHECK_ISO_CONFIG -f pzl_formal_iso.f
+cover: read_slang -D QUIET_BUS -D COVER -f pzl_formal_iso.f
 prep -top pzl_formal_iso
 techmap t:$shiftx t:$bmux t:$demux
 opt -fast

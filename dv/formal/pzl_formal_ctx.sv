@@ -247,9 +247,8 @@ module pzl_formal_ctx (
   reg  [       6:0] reports       [LIVE];
   reg               fifo_report   [LIVE];
   reg  [       2:0] idle_commit   [LIVE];
-  reg               drain_commit  [LIVE];
   reg               marked_done   [LIVE];
-  reg  [       8:0] drain_age     [LIVE];
+  reg  [       8:0] disable_age   [LIVE];
   reg               tracked_seen = 1'b0;
   reg  [      31:0] tracked_data;
 
@@ -263,9 +262,8 @@ module pzl_formal_ctx (
       reports[c]     = 7'd0;
       fifo_report[c] = 1'b0;
       idle_commit[c] = 3'd0;
-      drain_commit[c] = 1'b0;
       marked_done[c] = 1'b0;
-      drain_age[c]   = 9'd0;
+      disable_age[c] = 9'd0;
     end
   end
 
@@ -311,14 +309,14 @@ module pzl_formal_ctx (
         if (!ctx_pending[c]) reports[c] <= 7'd0;
         else reports[c] <= report_set;
         marked_done[c] <= ctx_pending[c] && shadow_enable[c] && report_set == 7'h7F;
+        if (report_hit[0] && ctx_pending[c] && !shadow_enable[c]) disable_age[c] <= 9'd1;
+        else if (disable_age[c] != 9'd0 && ctx_pending[c]) disable_age[c] <= disable_age[c] + 1'b1;
+        else disable_age[c] <= 9'd0;
 
         // commit ages
         // commit ages, counted from the cycle of the write
         idle_commit[c] <= {idle_commit[c][1], idle_commit[c][0] && idle[c], commit_accepted[c]};
-        drain_commit[c] <= commit_accepted[c];
-        if (drain_commit[c] && !enabled[c]) drain_age[c] <= 9'd2;
-        else if (drain_age[c] != 9'd0 && ctx_pending[c]) drain_age[c] <= drain_age[c] + 1'b1;
-        else drain_age[c] <= 9'd0;
+
       end
     end
 
@@ -350,6 +348,14 @@ module pzl_formal_ctx (
 `endif
 `ifdef QUIET_BUS
     assume (!apb_request);
+`endif
+`ifdef COMMIT_BUS
+    // only configuration writes and commits
+    if (apb_request) begin
+      assume (apb_write && apb_strb == 4'hF);
+      assume ({apb_addr[15:2], 2'b00} == COMMIT_ADDR
+              || (apb_addr[15:7] == PZL_CARRIER_BASE[15:7] && apb_addr[5:2] == PZL_CREG_CFG[5:2]));
+    end
 `endif
 `ifdef DROPS_READS
     // only reads of the drop counters
@@ -400,12 +406,15 @@ module pzl_formal_ctx (
     if (checking && beat) pzl_formal_drop_flag: assert (beat_drop == (beat_seq != beat_next));
   end
 
-  always @* begin
-    if (checking && tracked_beat) pzl_formal_content: assert (tracked_seen && m_axis_tdata[31:0] == tracked_data);
-  end
 
   always @* begin
     if (checking && !backpressure && m_axis_tvalid) pzl_formal_no_drop: assert (!beat_drop);
+  end
+`endif
+
+`ifdef CHECK_CONTENT
+  always @* begin
+    if (checking && tracked_beat) pzl_formal_content: assert (tracked_seen && m_axis_tdata[31:0] == tracked_data);
   end
 `endif
 
@@ -442,11 +451,18 @@ module pzl_formal_ctx (
 
 `ifdef CHECK_PENDING_DRAIN
   for (genvar c = 0; c < LIVE; c++) begin : g_drain
+    // idle and applied directly DRAIN cycles after the disabling sample, two before its report
     always @* begin
-      if (checking && ctx_pending[c] && drain_age[c] != 9'd0) begin
-        pzl_formal_pending_drain: assert (drain_age[c] <= 9'(2 + PZL_DRAIN_CYCLES));
+      if (checking && ctx_pending[c] && disable_age[c] != 9'd0) begin
+        pzl_formal_pending_disable: assert (disable_age[c] <= 9'(PZL_DRAIN_CYCLES - 2));
       end
     end
+
+`ifdef COVER_PENDING
+    always @* begin
+      if (checking) pzl_formal_cover_disable: cover (ctx_pending[c] && disable_age[c] == 9'(PZL_DRAIN_CYCLES - 2));
+    end
+`endif
   end
 `endif
 

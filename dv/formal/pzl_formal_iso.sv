@@ -244,6 +244,10 @@ module pzl_formal_iso (
             == (ing_gap_valid[1] && ing_gap_slot[SLOT_W+:SLOT_W] == SLOT_W'(shared)));
     assume (ing_active_enable[shared] == ing_active_enable[8+shared]);
 
+`ifdef QUIET_BUS
+    assume (!apb_request);
+`endif
+
     // two carriers live, no ring-ratio computation
     if (apb_request && apb_write && commit_addr) assume (apb_data[NUM_CARRIERS-1:LIVE] == '0);
     if (apb_request && apb_write && apb_addr >= PZL_CARRIER_BASE && apb_addr < 16'h1000) begin
@@ -285,22 +289,26 @@ module pzl_formal_iso (
     if (checking) begin
 `ifdef CHECK_ISO_BEATS
       if ((tracked[0] || seen[0]) && (tracked[1] || seen[1])) begin
-        assert (((first_beat ^ second_beat) & compare_mask) == 64'd0);
+        pzl_formal_iso_beats: assert (((first_beat ^ second_beat) & compare_mask) == 64'd0);
       end
 `endif
 `ifdef CHECK_ISO_CONFIG
-      assert (pready[0] == pready[1]);
-      assert (shadow_cfg[0][32*shared+:32] == shadow_cfg[1][32*shared+:32]);
-      assert (shadow_step[0][32*shared+:32] == shadow_step[1][32*shared+:32]);
-      assert (shadow_tloop[0][32*shared+:32] == shadow_tloop[1][32*shared+:32]);
-      assert (shadow_tpull[0][24*shared+:24] == shadow_tpull[1][24*shared+:24]);
-      assert (shadow_cloop[0][32*shared+:32] == shadow_cloop[1][32*shared+:32]);
-      assert (shadow_cacq[0][32*shared+:32] == shadow_cacq[1][32*shared+:32]);
-      assert (shadow_ring[0][11*shared+:11] == shadow_ring[1][11*shared+:11]);
-      assert (shadow_apsk[0][48*shared+:48] == shadow_apsk[1][48*shared+:48]);
-      assert (pending[0][shared] == pending[1][shared]);
-      assert (direct_apply[0][shared] == direct_apply[1][shared]);
-      assert (globals[0] == globals[1]);
+      pzl_formal_iso_config: assert (pready[0] == pready[1] && globals[0] == globals[1]
+          && shadow_cfg[0][32*shared+:32] == shadow_cfg[1][32*shared+:32]
+          && shadow_step[0][32*shared+:32] == shadow_step[1][32*shared+:32]
+          && shadow_tloop[0][32*shared+:32] == shadow_tloop[1][32*shared+:32]
+          && shadow_tpull[0][24*shared+:24] == shadow_tpull[1][24*shared+:24]
+          && shadow_cloop[0][32*shared+:32] == shadow_cloop[1][32*shared+:32]
+          && shadow_cacq[0][32*shared+:32] == shadow_cacq[1][32*shared+:32]
+          && shadow_ring[0][11*shared+:11] == shadow_ring[1][11*shared+:11]
+          && shadow_apsk[0][48*shared+:48] == shadow_apsk[1][48*shared+:48]
+          && pending[0][shared] == pending[1][shared]
+          && direct_apply[0][shared] == direct_apply[1][shared]);
+`endif
+`ifdef COVER
+      pzl_formal_cover_iso_both: cover (seen[0] && seen[1]);
+      pzl_formal_cover_iso_other: cover (tracked[0] && m_axis_tvalid[1]
+          && m_axis_tdata[64+PZL_BEAT_CARRIER_LSB+:SLOT_W] == SLOT_W'(other));
 `endif
     end
   end

@@ -1,22 +1,38 @@
 #!/bin/sh
-# one line per property from the status and resolved configuration of each run
+# one line per property of every run, failing on anything but a pass
 dir=$1
-shift
+sby=$2
+shift 2
 failed=0
 for run in "$@"; do
   status=$(cut -d' ' -f1 "$dir/$run/status" 2>/dev/null)
+  [ -n "$status" ] || status=MISSING
   config="$dir/$run/config.sby"
   mode=$(sed -n 's/^mode //p' "$config" 2>/dev/null)
   steps=$(sed -n 's/^depth //p' "$config" 2>/dev/null)
   case $mode in
     bmc) scope="bounded, $((steps / 2)) cycles from reset" ;;
-    cover) scope="every cover reached within $((steps / 2)) cycles" ;;
-    prove) scope="unbounded proof" ;;
-    *) scope="structural cone check" ;;
+    cover) scope="reached within $((steps / 2)) cycles" ;;
+    *) scope="netlist cone" ;;
   esac
-  [ -n "$status" ] || status=MISSING
-  echo "formal: $run $status, $scope"
-  [ "$status" = PASS ] || failed=$((failed + 1))
+  if [ "$run" = cone ] || [ "$status" = MISSING ]; then
+    echo "formal: $run $status, $scope"
+    [ "$status" = PASS ] || failed=$((failed + 1))
+    continue
+  fi
+  properties=$($sby --status "$dir/$run" 2>/dev/null | sed 's/^[^.]*\.//; s/\\//g')
+  if [ -z "$properties" ]; then
+    echo "formal: $run $status, no property result"
+    failed=$((failed + 1))
+    continue
+  fi
+  echo "$properties" | while read -r name result; do
+    echo "formal: $run $name $result, $scope"
+  done
+  if [ "$status" != PASS ] || echo "$properties" | grep -qv ' PASS$'; then
+    echo "formal: $run ended $status"
+    failed=$((failed + 1))
+  fi
 done
 if [ $failed -ne 0 ]; then
   echo "formal: $failed of $# runs did not pass"
