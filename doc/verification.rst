@@ -1025,8 +1025,9 @@ symbols skipped at the sink.
        a symbol that was not written
    * - ``pzl_formal_fifo_read``
      - ``ctx-fifo``
-     - While ``m_axis_tvalid`` is high, the beat is of a live carrier and its
-       ``SEQ`` was written. A read of an empty FIFO would present a stale or
+     - While ``m_axis_tvalid`` is high, stalled or not, the beat is of a
+       live carrier and its ``SEQ`` lies among the symbols written and not
+       yet delivered. A read of an empty FIFO would present a stale or
        uninitialized word and fail here
    * - ``pzl_formal_drop_flag``
      - ``ctx-fifo``

@@ -167,7 +167,7 @@ module pzl_formal_props #(
 
     pzl_formal_fifo_read :
     assert property (@(posedge clk) disable iff (!rst_n)
-        m_axis_tvalid && beat_carrier == SLOT_W'(c) |-> written - beat_seq - 1'b1 < written);
+        m_axis_tvalid && beat_carrier == SLOT_W'(c) |-> beat_seq - next_out < written - next_out);
 
     pzl_formal_drop_flag :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -12,6 +12,7 @@ cover: mode cover
 multiclock on
 timeout 420
 depth 24
+fifo: depth 22
 pending: depth 120
 pending_drain: depth 412
 

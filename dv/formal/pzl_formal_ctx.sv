@@ -398,7 +398,7 @@ module pzl_formal_ctx (
 
   always @* begin
     if (checking && m_axis_tvalid) begin
-      pzl_formal_fifo_read: assert (beat_carrier < SLOT_W'(LIVE) && beat_written - beat_seq - 1'b1 < beat_written);
+      pzl_formal_fifo_read: assert (beat_carrier < SLOT_W'(LIVE) && beat_seq - beat_next < beat_written - beat_next);
     end
   end
 

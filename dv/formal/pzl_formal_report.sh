@@ -9,7 +9,7 @@ for run in "$@"; do
   [ -n "$status" ] || status=MISSING
   config="$dir/$run/config.sby"
   mode=$(sed -n 's/^mode //p' "$config" 2>/dev/null)
-  steps=$(sed -n 's/^depth //p' "$config" 2>/dev/null)
+  steps=$(sed -n 's/^depth //p' "$config" 2>/dev/null | tail -n 1)
   case $mode in
     bmc) scope="bounded, $((steps / 2)) cycles from reset" ;;
     cover) scope="reached within $((steps / 2)) cycles" ;;
