@@ -1100,7 +1100,11 @@ yices. A depth is given in clock cycles, reset cycle included.
    * - Run
      - Depth
      - What the depth covers
-   * - ``ctx-fifo``, ``ctx-content``, ``ctx-drop_count``
+   * - ``ctx-fifo``
+     - 11
+     - As below, one cycle shorter, because the four properties together
+       took over five minutes at 12 cycles
+   * - ``ctx-content``, ``ctx-drop_count``
      - 12
      - Up to ten tokens after reset, beats of both carriers, the output
        queue filling under backpressure and reads of words written a few
@@ -1154,4 +1158,59 @@ result and scope, for example ``formal: ctx-fifo pzl_formal_sequence PASS,
 bounded, 12 cycles from reset``. It fails when any run fails, ends in an
 error or a time-out (420 s per task), or leaves a property without a result.
 Each run's log and counterexample are in ``build/formal/<run>``.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each property was shown once to catch a fault, on a copy of ``dv/formal``
+under ``build/fault`` that is never committed. Because the harnesses use
+only unit ports, the faults are planted at those ports, between the unit
+and the harness, and the RTL is not changed. Every run below ended in
+``FAIL`` with a counterexample for the named property, except
+``pending_drain``: abc bmc3 reported the failure in step 407, exactly one
+cycle after the bound, but the replay of its 408-step counterexample did not
+finish within the 420 s limit, so the run ended in ``TIMEOUT``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Property
+     - Fault
+     - Solver step of the failure (two per cycle)
+   * - ``pzl_formal_sequence``
+     - ``SEQ`` of carrier 0 one lower when it is 2, so a number repeats
+     - 13
+   * - ``pzl_formal_fifo_read``
+     - A beat made of free data whenever ``m_axis_tvalid`` is low, as an
+       empty FIFO would present
+     - 1
+   * - ``pzl_formal_drop_flag``, ``pzl_formal_no_drop``
+     - ``DROP`` inverted on beats with ``SEQ`` = 1
+     - 11
+   * - ``pzl_formal_content``
+     - Bit 0 inverted on the beat of carrier 1 with ``SEQ`` = 1
+     - 11
+   * - ``pzl_formal_drop_count``
+     - Bit 15 of the read data inverted
+     - 5
+   * - ``pzl_formal_pending_idle``, ``pzl_formal_pending_marked``
+     - Pending seen one cycle longer than the unit drives it, the second
+       with the first assertion removed
+     - 11 and 21
+   * - ``pzl_formal_pending_disable``
+     - The same delay in the ``pending_drain`` run, with the two
+       assertions above removed
+     - 407
+   * - ``pzl_formal_iso_beats``
+     - Bit 0 of the second copy's shared-carrier beat inverted after a
+       token of the other carrier
+     - 9
+   * - ``pzl_formal_iso_config``
+     - Bit 0 of the second copy's shared ``CFG`` inverted while the other
+       carrier is pending
+     - 7
+   * - ``cone``
+     - ``dmp_llr`` left out of the permitted inputs
+     - netlist check fails
 
