@@ -975,10 +975,12 @@ a restriction of the proof.
        ``2N`` cycles is not assumed, so the FIFO sees up to one symbol per
        cycle
    * - ``*_applied_*``, ``ing_gap_*``
-     - Carrier 0 or 1. In the pending tasks only for a carrier that is not
-       idle while the pipeline is not empty, with idle and empty followed
-       from ``ctx_direct_apply``, ``ing_applied_valid`` and ``ing_idle`` as
-       `Idle and empty` in :doc:`datapath` defines them
+     - Carrier 0 or 1
+   * - Tokens and reports in the pending tasks
+     - Only for a carrier that is not idle, and only while the pipeline is
+       not empty. Idle and empty are followed from ``ctx_direct_apply``,
+       ``ing_applied_valid`` and ``ing_idle`` by the rules of the
+       ``pzl_ctx`` section of :doc:`datapath`
    * - ``ing_idle``, ``m_axis_tready``
      - Free. ``m_axis_tready`` is held high when the sink mode chosen in the
        first cycle is "no backpressure"
@@ -989,9 +991,9 @@ a restriction of the proof.
    * - APB
      - Free accesses, except that ``RING`` is never written (restriction:
        the ring-ratio unit is arithmetic and its 24-cycle stall would let
-       the two copies' buses drift apart) and ``DROPS`` is never written
-       (restriction: a clear would reset the counter the drop count is
-       compared with)
+       the two copies' buses drift apart). In the single-copy harness
+       ``DROPS`` is never written either (restriction: a clear would reset
+       the counter that the drop count is compared with)
 
 The beats of ``pzl_ctx`` depend on no APB input. ``make formal`` checks this
 on the netlist first (run ``cone``): the input cone of ``m_axis_tdata`` and
@@ -1111,8 +1113,8 @@ yices. A depth is given in clock cycles, reset cycle included.
        cycles earlier. It does not reach a full FIFO (20 symbols of one
        carrier), a drop or a pointer wrap, which need 22 and more cycles.
        Each of these runs slowed down sharply from about 11 cycles on with
-       abc bmc3, smtbmc with yices, bitwuzla and boolector, and abc pdr did
-       not converge
+       abc bmc3 and with smtbmc (yices, bitwuzla and boolector), and abc pdr
+       run for several minutes did not converge
    * - ``iso-beats``
      - 8
      - The first beats of the shared carrier with tokens of the other
@@ -1155,7 +1157,7 @@ Running
 ``make formal`` removes ``build/formal``, runs the tasks with
 ``FORMAL_JOBS`` (2) in parallel and prints one line per property with its
 result and scope, for example ``formal: ctx-fifo pzl_formal_sequence PASS,
-bounded, 12 cycles from reset``. It fails when any run fails, ends in an
+bounded, 11 cycles from reset``. It fails when any run fails, ends in an
 error or a time-out (420 s per task), or leaves a property without a result.
 Each run's log and counterexample are in ``build/formal/<run>``.
 
@@ -1214,3 +1216,22 @@ finish within the 420 s limit, so the run ended in ``TIMEOUT``.
      - ``dmp_llr`` left out of the permitted inputs
      - netlist check fails
 
+Limits
+~~~~~~
+
+The proofs leave these gaps, which simulation covers with the concurrent
+forms and the tests named:
+
+* A full FIFO, a drop, a drop flag on a delivered beat, a non-zero
+  ``DROPS`` and a pointer or sequence wrap are beyond the FIFO depths
+  (``tb-backpressure``, ``tb-seq_wrap``).
+* Isolation is proved for ``pzl_ctx`` only, and for its beats to 8 cycles.
+  The units in front of it are covered by ``tb-isolation`` and the unit
+  tests.
+* ``RING`` writes, ``DROPS`` clears and non-zero readback inputs are not
+  part of any proof.
+* The marked commit bounds in cycles are checked only in simulation, by
+  ``a_pending_bound`` of ``pzl_ctx_checker``. The proofs check their report
+  rule.
+* A run whose counterexample replay exceeds 420 s ends in ``TIMEOUT``
+  instead of ``FAIL``. ``make formal`` fails in both cases.
