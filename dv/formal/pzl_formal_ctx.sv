@@ -94,26 +94,14 @@ module pzl_formal_ctx (
   wire        pready;
   wire        pslverr;
 
-  // both carriers enabled by a fixed sequence before any token, then free accesses
-  reg  [ 1:0] setup_step = 2'd0;
-  reg         ready = 1'b0;
-`ifdef SETUP
-  wire        setup = setup_step != 2'd3;
-`else
-  wire        setup = 1'b0;
-`endif
-  wire [15:0] setup_addr = setup_step == 2'd0 ? PZL_CARRIER_BASE
-                         : setup_step == 2'd1 ? PZL_CARRIER_BASE + 16'(PZL_CARRIER_STRIDE) : COMMIT_ADDR;
-  wire [31:0] setup_data = setup_step == 2'd2 ? 32'd3 : 32'h23;
-
   pzl_formal_apb u_apb (
       .clk          (clk),
       .rst_n        (rst_n),
-      .request      (setup || apb_request),
-      .request_write(setup || apb_write),
-      .request_addr (setup ? setup_addr : apb_addr),
-      .request_data (setup ? setup_data : apb_data),
-      .request_strb (setup ? 4'hF : apb_strb),
+      .request      (apb_request),
+      .request_write(apb_write),
+      .request_addr (apb_addr),
+      .request_data (apb_data),
+      .request_strb (apb_strb),
       .pready       (pready),
       .psel         (psel),
       .penable      (penable),
@@ -217,11 +205,6 @@ module pzl_formal_ctx (
   wire [ 5:0] carrier_offset = {paddr[5:2], 2'b00};
   wire        commit_write = access && pwrite && {paddr[15:2], 2'b00} == COMMIT_ADDR
                              && pstrb == 4'hF;
-
-  always @(posedge clk) begin
-    if (setup && access) setup_step <= setup_step + 1'b1;
-    if (!setup && setup_step == 2'd3 && ctx_pending[LIVE-1:0] == '0) ready <= 1'b1;
-  end
 
   // pipeline empty, counted from ing_idle as the specification defines it
   reg  [ 8:0] idle_run = 9'd0;
@@ -341,11 +324,6 @@ module pzl_formal_ctx (
 
   // environment
   always @* begin
-`ifdef SETUP
-    // no token before the carriers are enabled, and no commit after
-    if (!ready) assume (!dmp_valid && applied_valid == '0 && !ing_gap_valid);
-    if (apb_request && apb_write && {apb_addr[15:2], 2'b00} == COMMIT_ADDR) assume (setup);
-`endif
 `ifdef QUIET_BUS
     assume (!apb_request);
 `endif

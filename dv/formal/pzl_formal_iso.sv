@@ -117,7 +117,6 @@ module pzl_formal_iso (
   wire [   NUM_CARRIERS-1:0] pending     [COPIES];
   wire [   NUM_CARRIERS-1:0] direct_apply[COPIES];
   wire [              191:0] globals     [COPIES];
-  wire [               26:0] coef        [COPIES];
 
   for (genvar k = 0; k < COPIES; k++) begin : g_copy
     pzl_formal_apb u_apb (
@@ -209,10 +208,10 @@ module pzl_formal_iso (
         .ctx_clock        (globals[k][96+:32]),
         .ctx_rho_min      (globals[k][128+:32]),
         .ctx_est          (globals[k][160+:32]),
-        .ctx_coef_wr_valid(coef[k][0]),
-        .ctx_coef_wr_set  (coef[k][1+:3]),
-        .ctx_coef_wr_index(coef[k][4+:5]),
-        .ctx_coef_wr_data (coef[k][9+:16]),
+        .ctx_coef_wr_valid(),
+        .ctx_coef_wr_set  (),
+        .ctx_coef_wr_index(),
+        .ctx_coef_wr_data (),
         .ctx_coef_rd_set  (),
         .ctx_coef_rd_index()
     );
