@@ -1216,6 +1216,14 @@ finish within the 420 s limit, so the run ended in ``TIMEOUT``.
      - ``dmp_llr`` left out of the permitted inputs
      - netlist check fails
 
+The concurrent forms were shown the same way once, on a copy of the tree in
+which ``pzl_formal_props`` sees the beat, the read data or ``ctx_pending``
+through a fault chosen by a plusarg, on the small build. Every form failed:
+``pzl_formal_sequence``, ``fifo_read``, ``drop_flag`` and ``drop_count`` in
+``backpressure`` or ``random_qpsk``, ``no_drop`` and ``content`` in
+``random_qpsk``, ``pending_idle`` in ``commit_disabled``, ``pending_marked``
+in ``reconfig`` and ``pending_disable`` in ``disable_reenable``.
+
 Limits
 ~~~~~~
 
