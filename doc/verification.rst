@@ -1159,7 +1159,9 @@ Running
 result and scope, for example ``formal: ctx-fifo pzl_formal_sequence PASS,
 bounded, 11 cycles from reset``. It fails when any run fails, ends in an
 error or a time-out (420 s per task), or leaves a property without a result.
-Each run's log and counterexample are in ``build/formal/<run>``.
+Each run's log and counterexample are in ``build/formal/<run>``. One
+``make formal`` took 8 minutes of wall-clock time and 6 minutes of CPU time
+with ``FORMAL_JOBS`` = 2 on a shared, heavily loaded machine.
 
 Planted faults
 ~~~~~~~~~~~~~~
