@@ -90,107 +90,96 @@ module pzl_demap #(
     end
   end
 
-  // active copy and restart of the averages
-  reg  [         MOD_W*NUM_CARRIERS-1:0] mod_active;
-  reg  [PZL_DMP_APSK_W*NUM_CARRIERS-1:0] apsk_active;
-  reg  [                NUM_CARRIERS-1:0] direct_restart;
+  // active copy: MOD and the k_a factor load in d0, the radii in d35
+  // direct apply can load any set of carriers in one cycle, and the shadows may
+  // change in the next, so the active copy keeps a flop row per carrier
+  localparam [PZL_DMP_CONST_W-1:0] KA_RESET = {PZL_DMP_CONST_W{1'b0}};
+  localparam [PZL_DMP_RADII_W-1:0] RADII_RESET = {PZL_DMP_RADII_W{1'b0}};
 
-  wire [         MOD_W-1:0] shadow_mod_d0 = ctx_shadow_cfg[slot_d0*REG_W+PZL_CFG_MOD_LSB+:MOD_W];
-  wire [PZL_DMP_APSK_W-1:0] shadow_apsk_d0 = ctx_shadow_apsk[slot_d0*PZL_DMP_APSK_W+:PZL_DMP_APSK_W];
-  wire [         MOD_W-1:0] active_mod_d0 = mod_active[slot_d0*MOD_W+:MOD_W];
-  wire [PZL_DMP_APSK_W-1:0] active_apsk_d0 = apsk_active[slot_d0*PZL_DMP_APSK_W+:PZL_DMP_APSK_W];
+  wire [                 MOD_W*NUM_CARRIERS-1:0] mod_active;
+  wire [       PZL_DMP_CONST_W*NUM_CARRIERS-1:0] ka_active;
+  wire [       PZL_DMP_RADII_W*NUM_CARRIERS-1:0] radii_active;
+  wire [                       NUM_CARRIERS-1:0] shadow_differs;
+  wire [                       NUM_CARRIERS-1:0] direct_restart;
+
   wire load_d0 = valid_d0 && apply_d0;
-  wire changed_d0 = (shadow_mod_d0 != active_mod_d0) || (shadow_apsk_d0 != active_apsk_d0);
-  wire restart_d0 = first_d0 || (load_d0 && changed_d0);
-  wire [MOD_W-1:0] mod_d0 = load_d0 ? shadow_mod_d0 : active_mod_d0;
-  wire [PZL_DMP_APSK_W-1:0] apsk_d0 = load_d0 ? shadow_apsk_d0 : active_apsk_d0;
-  wire [PZL_DMP_CONST_W-1:0] ka_factor_d0 = (mod_d0 == PZL_MOD_16APSK) ? apsk_d0[PZL_DMP_KA_LSB+:PZL_DMP_CONST_W]
-                                                                       : PZL_DMP_KA_PSK;
+  wire load_d35;
+  wire [SLOT_W-1:0] slot_d35;
 
-  always @(posedge clk or negedge rst_n) begin : active_block
-    integer carrier;
-    if (!rst_n) begin
-      for (carrier = 0; carrier < NUM_CARRIERS; carrier = carrier + 1) begin
-        mod_active[carrier*MOD_W+:MOD_W] <= MOD_RESET;
-      end
-      apsk_active    <= {(PZL_DMP_APSK_W * NUM_CARRIERS) {1'b0}};
-      direct_restart <= {NUM_CARRIERS{1'b0}};
-    end else begin
-      for (carrier = 0; carrier < NUM_CARRIERS; carrier = carrier + 1) begin
-        direct_restart[carrier] <= 1'b0;
-        if (ctx_direct_apply[carrier]) begin
-          mod_active[carrier*MOD_W+:MOD_W] <= ctx_shadow_cfg[carrier*REG_W+PZL_CFG_MOD_LSB+:MOD_W];
-          apsk_active[carrier*PZL_DMP_APSK_W+:PZL_DMP_APSK_W] <=
-              ctx_shadow_apsk[carrier*PZL_DMP_APSK_W+:PZL_DMP_APSK_W];
-          direct_restart[carrier] <=
-              (ctx_shadow_cfg[carrier*REG_W+PZL_CFG_MOD_LSB+:MOD_W] != mod_active[carrier*MOD_W+:MOD_W])
-              || (ctx_shadow_apsk[carrier*PZL_DMP_APSK_W+:PZL_DMP_APSK_W]
-                  != apsk_active[carrier*PZL_DMP_APSK_W+:PZL_DMP_APSK_W]);
-        end else if (load_d0 && (slot_d0 == carrier[SLOT_W-1:0])) begin
-          mod_active[carrier*MOD_W+:MOD_W] <= shadow_mod_d0;
-          apsk_active[carrier*PZL_DMP_APSK_W+:PZL_DMP_APSK_W] <= shadow_apsk_d0;
+  genvar carrier;
+
+  generate
+    for (carrier = 0; carrier < NUM_CARRIERS; carrier = carrier + 1) begin : g_active
+      localparam [SLOT_W-1:0] ROW_SLOT = carrier;
+
+      wire [MOD_W-1:0] shadow_mod = ctx_shadow_cfg[carrier*REG_W+PZL_CFG_MOD_LSB+:MOD_W];
+      wire [PZL_DMP_APSK_W-1:0] shadow_apsk = ctx_shadow_apsk[carrier*PZL_DMP_APSK_W+:PZL_DMP_APSK_W];
+      wire head_clk;
+      wire radii_clk;
+      reg [MOD_W-1:0] mod_q;
+      reg [PZL_DMP_CONST_W-1:0] ka_q;
+      reg [PZL_DMP_RADII_W-1:0] radii_q;
+
+      pzl_clock_gate u_head_gate (
+          .clk        (clk),
+          .enable     (ctx_direct_apply[carrier] || (load_d0 && (slot_d0 == ROW_SLOT))),
+          .test_enable(1'b0),
+          .gated_clk  (head_clk)
+      );
+
+      pzl_clock_gate u_radii_gate (
+          .clk        (clk),
+          .enable     (ctx_direct_apply[carrier] || (load_d35 && (slot_d35 == ROW_SLOT))),
+          .test_enable(1'b0),
+          .gated_clk  (radii_clk)
+      );
+
+      always @(posedge head_clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mod_q <= MOD_RESET;
+          ka_q  <= KA_RESET;
+        end else begin
+          mod_q <= shadow_mod;
+          ka_q  <= shadow_apsk[PZL_DMP_KA_LSB+:PZL_DMP_CONST_W];
         end
       end
+
+      always @(posedge radii_clk or negedge rst_n) begin
+        if (!rst_n) begin
+          radii_q <= RADII_RESET;
+        end else begin
+          radii_q <= shadow_apsk[PZL_DMP_RADII_W-1:0];
+        end
+      end
+
+      assign mod_active[carrier*MOD_W+:MOD_W] = mod_q;
+      assign ka_active[carrier*PZL_DMP_CONST_W+:PZL_DMP_CONST_W] = ka_q;
+      assign radii_active[carrier*PZL_DMP_RADII_W+:PZL_DMP_RADII_W] = radii_q;
+      assign shadow_differs[carrier] = (shadow_mod != mod_q) || (shadow_apsk != {ka_q, radii_q});
+      assign direct_restart[carrier] = ctx_direct_apply[carrier] && shadow_differs[carrier];
     end
-  end
+  endgenerate
+
+  // d0: a marked token takes the shadow fields, and a change restarts the averages
+  wire [         MOD_W-1:0] shadow_mod_d0 = ctx_shadow_cfg[slot_d0*REG_W+PZL_CFG_MOD_LSB+:MOD_W];
+  wire [PZL_DMP_CONST_W-1:0] shadow_ka_d0 =
+      ctx_shadow_apsk[slot_d0*PZL_DMP_APSK_W+PZL_DMP_KA_LSB+:PZL_DMP_CONST_W];
+  wire [         MOD_W-1:0] mod_d0 = load_d0 ? shadow_mod_d0 : mod_active[slot_d0*MOD_W+:MOD_W];
+  wire [PZL_DMP_CONST_W-1:0] apsk_ka_d0 = load_d0 ? shadow_ka_d0
+                                                  : ka_active[slot_d0*PZL_DMP_CONST_W+:PZL_DMP_CONST_W];
+  wire [PZL_DMP_CONST_W-1:0] ka_factor_d0 = (mod_d0 == PZL_MOD_16APSK) ? apsk_ka_d0 : PZL_DMP_KA_PSK;
+  wire restart_d0 = first_d0 || (load_d0 && shadow_differs[slot_d0]);
 
   assign dmp_applied_valid = load_d0;
   assign dmp_applied_slot  = slot_d0;
 
-  // estimator
-  wire [    PZL_DMP_ROOT_W-1:0] amplitude_d40;
-  wire [    PZL_DMP_PAIR_W-1:0] pairs_d40;
-  wire [    PZL_DMP_GAIN_W-1:0] gain_d44;
-  wire [PZL_DMP_HOLD_EXP_W-1:0] exponent_d44;
-
-  pzl_demap_est #(
-      .NUM_CARRIERS(NUM_CARRIERS)
-  ) u_est (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .valid_d0      (valid_d0),
-      .slot_d0       (slot_d0),
-      .first_d0      (first_d0),
-      .restart_d0    (restart_d0),
-      .z_i_d0        (z_i_d0),
-      .z_q_d0        (z_q_d0),
-      .est_cfg_d0    (est_cfg_d0),
-      .ka_factor_d0  (ka_factor_d0),
-      .direct_restart(direct_restart),
-      .amplitude_d40 (amplitude_d40),
-      .pairs_d40     (pairs_d40),
-      .gain_d44      (gain_d44),
-      .exponent_d44  (exponent_d44),
-      .esn0          (dmp_esn0)
-  );
-
-  // modulation constant times LLR_SCALE
-  reg  [PZL_DMP_K_W-1:0] constant_d0;
-
-  always @(*) begin
-    case (mod_d0)
-      PZL_MOD_BPSK: constant_d0 = PZL_DMP_K_BPSK;
-      PZL_MOD_QPSK: constant_d0 = PZL_DMP_K_QPSK;
-      default:      constant_d0 = PZL_DMP_K_POINT;
-    endcase
-  end
-
-  // only the bits above 2^14 are kept
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [PZL_DMP_KS_W-1:0] scale_product_d1;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk) begin
-    scale_product_d1 <= constant_d0 * scale_d0;
-  end
-
-  // token through the estimator
+  // token through the unit
   reg [LLR_STAGE:1] valid_pipe;
   reg [TOKEN_W-1:0] token_pipe[1:LLR_STAGE];
+  reg first_pipe[1:PZL_DMP_HOLD_STAGE];
   reg [PZL_DATA_W-1:0] z_i_pipe[1:PZL_DMP_EST_STAGE + 3];
   reg [PZL_DATA_W-1:0] z_q_pipe[1:PZL_DMP_EST_STAGE + 3];
   reg [PZL_DMP_GAIN_W-1:0] scale_pipe[2:PZL_DMP_EST_STAGE];
-  reg [PZL_DMP_RADII_W-1:0] radii_pipe[1:PZL_DMP_METRIC_STAGE];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -203,15 +192,14 @@ module pzl_demap #(
   always @(posedge clk) begin : loop_block_1
     integer stage;
     token_pipe[1] <= {slot_d0, mod_d0, apply_d0, tlock_d0, clock_d0};
+    first_pipe[1] <= first_d0;
     z_i_pipe[1]   <= z_i_d0;
     z_q_pipe[1]   <= z_q_d0;
-    scale_pipe[2] <= scale_product_d1[PZL_DMP_KS_SHIFT+:PZL_DMP_GAIN_W];
-    radii_pipe[1] <= apsk_d0[PZL_DMP_RADII_W-1:0];
-    for (stage = 2; stage <= PZL_DMP_METRIC_STAGE; stage = stage + 1) begin
-      radii_pipe[stage] <= radii_pipe[stage-1];
-    end
     for (stage = 2; stage <= LLR_STAGE; stage = stage + 1) begin
       token_pipe[stage] <= token_pipe[stage-1];
+    end
+    for (stage = 2; stage <= PZL_DMP_HOLD_STAGE; stage = stage + 1) begin
+      first_pipe[stage] <= first_pipe[stage-1];
     end
     for (stage = 2; stage <= PZL_DMP_EST_STAGE + 3; stage = stage + 1) begin
       z_i_pipe[stage] <= z_i_pipe[stage-1];
@@ -219,6 +207,104 @@ module pzl_demap #(
     end
     for (stage = 3; stage <= PZL_DMP_EST_STAGE; stage = stage + 1) begin
       scale_pipe[stage] <= scale_pipe[stage-1];
+    end
+  end
+
+  // averages
+  wire [   PZL_DMP_M2_W-1:0] m2_d1;
+  wire [   PZL_DMP_M4_W-1:0] m4_d1;
+  wire [PZL_DMP_COUNT_W-1:0] count_d1;
+
+  pzl_demap_avg #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_avg (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .read_valid    (cpr_valid),
+      .read_slot     (cpr_slot),
+      .valid_d0      (valid_d0),
+      .slot_d0       (slot_d0),
+      .restart_d0    (restart_d0),
+      .z_i_d0        (z_i_d0),
+      .z_q_d0        (z_q_d0),
+      .shift_d0      (est_cfg_d0[PZL_EST_SHIFT_LSB+:PZL_EST_SHIFT_W]),
+      .direct_restart(direct_restart),
+      .slot_d10      (token_pipe[PZL_DMP_AVG_WRITE_STAGE][TOKEN_W-1-:SLOT_W]),
+      .m2_d1         (m2_d1),
+      .m4_d1         (m4_d1),
+      .count_d1      (count_d1)
+  );
+
+  // scale
+  wire [    PZL_DMP_ROOT_W-1:0] amplitude_d40;
+  wire [    PZL_DMP_PAIR_W-1:0] pairs_d40;
+  wire [    PZL_DMP_GAIN_W-1:0] gain_d44;
+  wire [PZL_DMP_HOLD_EXP_W-1:0] exponent_d44;
+
+  pzl_demap_est #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_est (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .valid_d0     (valid_d0),
+      .floor_d0     (est_cfg_d0[PZL_EST_FLOOR_LSB+:PZL_EST_FLOOR_W]),
+      .m2_min_d0    (est_cfg_d0[PZL_EST_M2MIN_LSB+:PZL_EST_M2MIN_W]),
+      .ka_factor_d0 (ka_factor_d0),
+      .m2_d1        (m2_d1),
+      .m4_d1        (m4_d1),
+      .count_d1     (count_d1),
+      .slot_d38     (token_pipe[PZL_DMP_AMP_STAGE-1][TOKEN_W-1-:SLOT_W]),
+      .first_d39    (first_pipe[PZL_DMP_AMP_STAGE]),
+      .slot_d42     (token_pipe[PZL_DMP_HOLD_STAGE-1][TOKEN_W-1-:SLOT_W]),
+      .first_d43    (first_pipe[PZL_DMP_HOLD_STAGE]),
+      .amplitude_d40(amplitude_d40),
+      .pairs_d40    (pairs_d40),
+      .gain_d44     (gain_d44),
+      .exponent_d44 (exponent_d44),
+      .esn0         (dmp_esn0)
+  );
+
+  // d0: modulation constant, d1: times LLR_SCALE
+  reg [    PZL_DMP_K_W-1:0] constant_d0;
+  reg [    PZL_DMP_K_W-1:0] constant_d1;
+  reg [PZL_DMP_SCALE_W-1:0] scale_d1;
+
+  always @(*) begin
+    case (mod_d0)
+      PZL_MOD_BPSK: constant_d0 = PZL_DMP_K_BPSK;
+      PZL_MOD_QPSK: constant_d0 = PZL_DMP_K_QPSK;
+      default:      constant_d0 = PZL_DMP_K_POINT;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (valid_d0) begin
+      constant_d1 <= constant_d0;
+      scale_d1    <= scale_d0;
+    end
+  end
+
+  // only the bits above 2^14 are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PZL_DMP_KS_W-1:0] scale_product_d1 = constant_d1 * scale_d1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    scale_pipe[2] <= scale_product_d1[PZL_DMP_KS_SHIFT+:PZL_DMP_GAIN_W];
+  end
+
+  // d35: radii of the token, a marked token loads them from the shadow
+  assign slot_d35 = token_pipe[PZL_DMP_RADII_STAGE][TOKEN_W-1-:SLOT_W];
+  assign load_d35 = valid_pipe[PZL_DMP_RADII_STAGE] && token_pipe[PZL_DMP_RADII_STAGE][2];
+
+  wire [PZL_DMP_RADII_W-1:0] shadow_radii_d35 = ctx_shadow_apsk[slot_d35*PZL_DMP_APSK_W+:PZL_DMP_RADII_W];
+  wire [PZL_DMP_RADII_W-1:0] active_radii_d35 = radii_active[slot_d35*PZL_DMP_RADII_W+:PZL_DMP_RADII_W];
+
+  reg [PZL_DMP_RADII_W-1:0] radii_d36;
+
+  always @(posedge clk) begin
+    if (valid_pipe[PZL_DMP_RADII_STAGE]) begin
+      radii_d36 <= load_d35 ? shadow_radii_d35 : active_radii_d35;
     end
   end
 
@@ -232,7 +318,7 @@ module pzl_demap #(
       .mod_d36      (mod_d36),
       .z_i_d36      (z_i_pipe[PZL_DMP_METRIC_STAGE]),
       .z_q_d36      (z_q_pipe[PZL_DMP_METRIC_STAGE]),
-      .radii_d36    (radii_pipe[PZL_DMP_METRIC_STAGE]),
+      .radii_d36    (radii_d36),
       .amplitude_d40(amplitude_d40),
       .pairs_d40    (pairs_d40),
       .coef_d47     (point_coef_d47),

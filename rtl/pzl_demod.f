@@ -17,6 +17,7 @@ rtl/pzl_cpr_detect.v
 rtl/pzl_cpr_loop.v
 rtl/pzl_cpr.v
 rtl/pzl_demap_metric.v
+rtl/pzl_demap_avg.v
 rtl/pzl_demap_est.v
 rtl/pzl_demap.v
 rtl/pzl_ctx_apb.v

@@ -106,7 +106,47 @@ module pzl_demap_checker #(
 
 endmodule
 
-module pzl_demap_est_checker #(
+module pzl_demap_rmw_checker #(
+    parameter NUM_CARRIERS = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic rd_en,
+    input logic [$clog2(NUM_CARRIERS)-1:0] rd_addr,
+    input logic wr_en,
+    input logic [$clog2(NUM_CARRIERS)-1:0] wr_addr
+);
+
+  logic [NUM_CARRIERS-1:0] outstanding;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        if (rd_en && int'(rd_addr) == carrier) begin
+          outstanding[carrier] <= 1'b1;
+        end else if (wr_en && int'(wr_addr) == carrier) begin
+          outstanding[carrier] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // the write of a carrier's word lands before the next read of that word is issued
+  pzl_demap_rmw_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_en |-> !outstanding[rd_addr])
+  else $error("pzl_demap %m: word of carrier %0d read again before its write-back", rd_addr);
+
+  pzl_demap_rmw_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_en |-> outstanding[wr_addr])
+  else $error("pzl_demap %m: write of carrier %0d without a read", wr_addr);
+
+endmodule
+
+module pzl_demap_avg_checker #(
     parameter NUM_CARRIERS = 32
 ) (
     input logic clk,
@@ -116,9 +156,7 @@ module pzl_demap_est_checker #(
     input logic valid_d2,
     input logic [3:0] weight_d2,
     input logic write_d10,
-    input logic [$clog2(NUM_CARRIERS)-1:0] slot_d10,
-    input logic hold_write_d43,
-    input logic [4:0] used_exponent_d43
+    input logic [$clog2(NUM_CARRIERS)-1:0] slot_d10
 );
 
   `include "pzl_defs.vh"
@@ -127,7 +165,6 @@ module pzl_demap_est_checker #(
   localparam SLOT_W = $clog2(NUM_CARRIERS);
   localparam SPACING = 2 * NUM_CARRIERS;
   localparam SPACING_W = $clog2(SPACING) + 1;
-  localparam MAX_EXPONENT = PZL_DMP_MAX_PAIRS + 15;
 
   logic [SPACING_W-1:0] since_write[NUM_CARRIERS];
 
@@ -170,6 +207,20 @@ module pzl_demap_est_checker #(
       && (17'(1) << weight_d2) < 17'($past(count_d1)) * 17'(2) + 17'(2))
   else $error("pzl_demap: weight shift %0d wrong for %0d symbols in the average", weight_d2, $past(count_d1));
 
+endmodule
+
+module pzl_demap_est_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic hold_write_d43,
+    input logic [4:0] used_exponent_d43
+);
+
+  `include "pzl_defs.vh"
+  `include "pzl_demap_defs.vh"
+
+  localparam MAX_EXPONENT = PZL_DMP_MAX_PAIRS + 15;
+
   pzl_demap_held_exponent :
   assert property (@(posedge clk) disable iff (!rst_n)
     hold_write_d43 |-> used_exponent_d43 <= MAX_EXPONENT)
@@ -202,17 +253,55 @@ bind pzl_demap pzl_demap_checker #(
     .apply_d0         (apply_d0)
 );
 
-bind pzl_demap_est pzl_demap_est_checker #(
+bind pzl_demap_avg pzl_demap_avg_checker #(
     .NUM_CARRIERS(NUM_CARRIERS)
-) u_pzl_demap_est_checker (
+) u_pzl_demap_avg_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .count_d1 (count_q),
+    .shift_d1 (shift_d1),
+    .valid_d2 (valid_pipe[2]),
+    .weight_d2(weight_d2),
+    .write_d10(write_d10),
+    .slot_d10 (slot_d10)
+);
+
+bind pzl_demap_avg pzl_demap_rmw_checker #(
+    .NUM_CARRIERS(NUM_CARRIERS)
+) u_pzl_demap_average_rmw_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .rd_en  (read_valid),
+    .rd_addr(read_slot),
+    .wr_en  (write_d10),
+    .wr_addr(slot_d10)
+);
+
+bind pzl_demap_est pzl_demap_est_checker u_pzl_demap_est_checker (
     .clk              (clk),
     .rst_n            (rst_n),
-    .count_d1         (count_d1),
-    .shift_d1         (shift_d1),
-    .valid_d2         (valid_pipe[2]),
-    .weight_d2        (weight_d2),
-    .write_d10        (write_d10),
-    .slot_d10         (slot_d10),
     .hold_write_d43   (hold_write_d43),
     .used_exponent_d43(used_exponent_d43)
+);
+
+bind pzl_demap_est pzl_demap_rmw_checker #(
+    .NUM_CARRIERS(NUM_CARRIERS)
+) u_pzl_demap_amp_rmw_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .rd_en  (amp_read_d38),
+    .rd_addr(slot_d38),
+    .wr_en  (amp_write_d39),
+    .wr_addr(slot_d39)
+);
+
+bind pzl_demap_est pzl_demap_rmw_checker #(
+    .NUM_CARRIERS(NUM_CARRIERS)
+) u_pzl_demap_scale_rmw_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .rd_en  (scale_read_d42),
+    .rd_addr(slot_d42),
+    .wr_en  (hold_write_d43),
+    .wr_addr(slot_d43)
 );

@@ -21,6 +21,12 @@ localparam PZL_DMP_ENERGY_W = 2 * PZL_DATA_W;
 localparam PZL_DMP_P2_SHIFT = 14;
 localparam PZL_DMP_VALID_COUNT = 64;
 
+// averages word
+localparam PZL_DMP_AVG_M2_LSB    = 0;
+localparam PZL_DMP_AVG_M4_LSB    = PZL_DMP_AVG_M2_LSB + PZL_DMP_M2_W;
+localparam PZL_DMP_AVG_COUNT_LSB = PZL_DMP_AVG_M4_LSB + PZL_DMP_M4_W;
+localparam PZL_DMP_AVG_WORD_W    = PZL_DMP_AVG_COUNT_LSB + PZL_DMP_COUNT_W;
+
 // EST fields
 localparam PZL_EST_SHIFT_W = 4;
 localparam PZL_EST_FLOOR_W = 4;
@@ -49,6 +55,10 @@ localparam [PZL_DMP_HOLD_EXP_W-1:0] PZL_DMP_EXP_DEFAULT  = 5'd6;
 localparam [PZL_DMP_ESN0_W-1:0]     PZL_DMP_ESN0_DEFAULT = 16'd2560;
 localparam [PZL_DMP_ROOT_W-1:0]     PZL_DMP_AMP_DEFAULT  = 16'd16384;
 localparam [PZL_DMP_PAIR_W-1:0]     PZL_DMP_PAIRS_DEFAULT = 4'd2;
+
+// held amplitude and held gain words
+localparam PZL_DMP_AMP_WORD_W   = PZL_DMP_ROOT_W + PZL_DMP_PAIR_W;
+localparam PZL_DMP_SCALE_WORD_W = PZL_DMP_GAIN_W + PZL_DMP_HOLD_EXP_W;
 
 // llr scaling: K is 4 (BPSK), 2 sqrt 2 (QPSK) or 2 (8-PSK, 16-APSK) in units of 2^-14
 localparam PZL_DMP_SCALE_W    = 16;
@@ -84,8 +94,13 @@ localparam PZL_DMP_METRIC_W   = 25;
 localparam PZL_DMP_METRIC_FRAC = 2;
 localparam PZL_DMP_METRIC_STAGE = 36;
 
-// pipeline: averages read in d0 and written at the end of d10, held amplitude
-// in d39, held scale in d43, token out in d51
+// pipeline: averages word read for d0 and written at the end of d10, held
+// amplitude read for d39 and written there, held scale likewise in d43, radii
+// loaded in d35, token out in d51
+localparam PZL_DMP_AVG_WRITE_STAGE = 10;
+localparam PZL_DMP_AMP_STAGE  = 39;
+localparam PZL_DMP_HOLD_STAGE = 43;
+localparam PZL_DMP_RADII_STAGE = 35;
 localparam PZL_DMP_SQRT_LAT   = PZL_DMP_ROOT_W;
 localparam PZL_DMP_RECIP_LAT  = PZL_DMP_ROOT_W;
 localparam PZL_DMP_EST_STAGE  = 44;

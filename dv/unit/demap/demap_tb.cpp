@@ -99,6 +99,7 @@ class Bench {
       shadow_cfg_[slot] = 0x22;
       shadow_apsk_[slot] = 0;
       last_token_[slot] = -1000;
+      last_apply_[slot] = -1000;
     }
     est_ = kEstReset;
     scale_ = kScaleReset;
@@ -209,8 +210,11 @@ class Bench {
       int16_t z_i = 0;
       int16_t z_q = 0;
       bits = symbol(slot, &z_i, &z_q);
-      bool apply = random_config && (rng_() % 300) == 0;
+      // the shadow of a carrier is locked while its marked token is in the unit
+      bool apply = random_config && (rng_() % 300) == 0 &&
+                   static_cast<int64_t>(cycle_) - last_apply_[slot] > kLatency + 1;
       if (apply) {
+        last_apply_[slot] = static_cast<int64_t>(cycle_);
         randomize_shadow(slot);
         drive();
       }
@@ -457,6 +461,7 @@ class Bench {
   uint32_t est_;
   uint32_t scale_;
   int64_t last_token_[kCarriers];
+  int64_t last_apply_[kCarriers];
   bool enabled_[kCarriers] = {};
   bool needs_first_[kCarriers] = {};
   Signal signals_[kCarriers];

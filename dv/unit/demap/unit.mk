@@ -2,11 +2,16 @@ DEMAP_TEST_DIR := build/unit-demap
 DEMAP_TEST_CARRIERS := 8
 
 DEMAP_TEST_SOURCES := \
+	rtl/pzl_clock_gate.v \
+	rtl/pzl_ram_1r1w.v \
 	rtl/pzl_sqrt.v \
 	rtl/pzl_recip.v \
+	rtl/pzl_demap_avg.v \
 	rtl/pzl_demap_est.v \
 	rtl/pzl_demap_metric.v \
 	rtl/pzl_demap.v \
+	$(TECH_FILES) \
+	dv/checkers/pzl_shared_checkers.sv \
 	dv/checkers/pzl_demap_checker.sv
 
 DEMAP_TEST_FLAGS = --cc --exe --build -j 2 --assert -Wno-fatal $(LINT_WAIVERS) +incdir+rtl/include \
