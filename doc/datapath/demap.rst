@@ -50,16 +50,85 @@ Per-carrier state
      - 2, 48
      - Active copy of the committed fields
 
-Reset clears every state to zero and sets the active copy to the ``CFG``
+After reset every state reads as zero, and the active copy holds the ``CFG``
 reset value and zero constants.
+
+Storage
+~~~~~~~
+
+The state is held in three arrays behind ``pzl_ram_1r1w``, one per write
+stage, and in flop rows. Stages are counted from ``d0``, the cycle after
+``cpr_valid``. Every read is issued one cycle ahead of the stage that uses the
+word, with the slot of the stage before (``cpr_slot`` for ``d0``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 10 10 32
+
+   * - Array
+     - Fields
+     - Read for
+     - Written
+     - Storage at N = 8 and 32
+   * - averages
+     - ``M2``, ``M4``, ``count`` (78 bits)
+     - ``d0``
+     - end of ``d10``
+     - ``pzl_ram_1r1w``, flop rows
+   * - held amplitude
+     - ``hold_amp``, ``hold_pairs`` (20 bits)
+     - ``d39``
+     - end of ``d39``
+     - ``pzl_ram_1r1w``, flop rows
+   * - held gain
+     - ``hold_gain``, ``hold_exp`` (23 bits)
+     - ``d43``
+     - end of ``d43``
+     - ``pzl_ram_1r1w``, flop rows
+   * - ``esn0``
+     - 16 bits
+     - ``d43``
+     - end of ``d43``
+     - Flop rows with reset, read back over APB
+   * - active ``MOD``, ``APSK[47:32]``
+     - 18 bits
+     - ``d0``
+     - end of ``d0``
+     - Flop rows with reset
+   * - active ``APSK[31:0]``
+     - 32 bits
+     - ``d35``
+     - end of ``d35``
+     - Flop rows with reset
+
+Each array has a valid bit per carrier in flops, cleared by reset and set by
+the first write of the carrier's word. While it is clear the word reads as
+zero, which is the reset state, so no output depends on the power-up content
+of the arrays. The averages' bit is also cleared by a direct apply that
+restarts the averages. Every array is below the 4,096 bits at which
+``pzl_ram_1r1w`` places register-file tiles, so all of them are gated flop
+rows in both builds.
+
+The active copy stays in flop rows because a direct apply loads any set of
+carriers in one cycle, and software can rewrite the shadows in the next.
+Each row is loaded from its own carrier's shadow, so the slot multiplexer is
+needed only to read it.
+
+A token writes each word at most 11 cycles after ``cpr_valid``, within the
+symbol-rate budget of ``2N - 2`` cycles, so the next token of the carrier,
+at least ``2N`` cycles later, reads the new word. There is no bypass.
 
 Configuration
 ~~~~~~~~~~~~~
 
 A token with ``apply`` set loads the active copy of its carrier from
 ``ctx_shadow_cfg`` and ``ctx_shadow_apsk`` and is processed with the new
-fields. ``dmp_applied_valid`` is high in the cycle after ``cpr_valid`` of
-that token. ``ctx_direct_apply`` loads the active copy in its own cycle.
+fields. ``MOD`` and ``APSK[47:32]`` are loaded in ``d0`` and the radii
+``APSK[31:0]`` in ``d35``, where the metrics take them, so no constant
+travels down the pipeline. This relies on the shadows of a pending carrier
+being locked until its marked symbol has reached the output FIFO.
+``dmp_applied_valid`` is high in the cycle after ``cpr_valid`` of that
+token. ``ctx_direct_apply`` loads the whole active copy in its own cycle.
 ``LLR_SCALE`` and ``EST`` are sampled when the token enters the unit.
 
 The averages restart when a token has ``first`` set, and when an apply
@@ -330,14 +399,15 @@ holds ``LLR0`` in ``[5:0]`` to ``LLR3`` in ``[23:18]`` with unused LLRs
 zero, ``dmp_hard`` bit ``i`` is ``b_i`` with unused bits zero, and
 ``dmp_mod``, ``dmp_apply``, ``dmp_tlock`` and ``dmp_clock`` are the token's.
 
-The averages are read one cycle after ``cpr_valid`` and written ten cycles
-later, because the 40-bit difference, rounding and sum of the ``M4`` update
-each take two stages. The product ``R0 C`` is formed from two 16-bit partial
+The averages meet the token in ``d0`` and are written ten cycles later,
+because the 40-bit difference, rounding and sum of the ``M4`` update each
+take two stages. The product ``R0 C`` is formed from two 16-bit partial
 products and one 32-bit sum in the two stages ahead of the first square
-root. The held scale and ``esn0`` are read and written in one stage, and the
-held amplitude in another, four cycles earlier, where the second square root
-delivers ``a``. Symbols of one carrier are at least 16 cycles apart, so
-each symbol sees the values written by the previous one.
+root. The held scale and ``esn0`` are used and written in ``d43``, and the
+held amplitude in ``d39``, where the second square root delivers ``a``.
+Symbols of one carrier are at least 16 cycles apart, so each symbol sees the
+values written by the previous one. ``K SCALE`` is formed in ``d1`` from
+registered operands.
 
 .. list-table::
    :header-rows: 1
