@@ -271,10 +271,10 @@ bind pzl_demap_avg pzl_demap_rmw_checker #(
 ) u_pzl_demap_average_rmw_checker (
     .clk    (clk),
     .rst_n  (rst_n),
-    .rd_en  (read_valid),
-    .rd_addr(read_slot),
-    .wr_en  (write_d10),
-    .wr_addr(slot_d10)
+    .rd_en  (u_average_ram.rd_en),
+    .rd_addr(u_average_ram.rd_addr),
+    .wr_en  (u_average_ram.wr_en),
+    .wr_addr(u_average_ram.wr_addr)
 );
 
 bind pzl_demap_est pzl_demap_est_checker u_pzl_demap_est_checker (
@@ -289,10 +289,10 @@ bind pzl_demap_est pzl_demap_rmw_checker #(
 ) u_pzl_demap_amp_rmw_checker (
     .clk    (clk),
     .rst_n  (rst_n),
-    .rd_en  (amp_read_d38),
-    .rd_addr(slot_d38),
-    .wr_en  (amp_write_d39),
-    .wr_addr(slot_d39)
+    .rd_en  (u_amp_ram.rd_en),
+    .rd_addr(u_amp_ram.rd_addr),
+    .wr_en  (u_amp_ram.wr_en),
+    .wr_addr(u_amp_ram.wr_addr)
 );
 
 bind pzl_demap_est pzl_demap_rmw_checker #(
@@ -300,8 +300,8 @@ bind pzl_demap_est pzl_demap_rmw_checker #(
 ) u_pzl_demap_scale_rmw_checker (
     .clk    (clk),
     .rst_n  (rst_n),
-    .rd_en  (scale_read_d42),
-    .rd_addr(slot_d42),
-    .wr_en  (hold_write_d43),
-    .wr_addr(slot_d43)
+    .rd_en  (u_scale_ram.rd_en),
+    .rd_addr(u_scale_ram.rd_addr),
+    .wr_en  (u_scale_ram.wr_en),
+    .wr_addr(u_scale_ram.wr_addr)
 );
