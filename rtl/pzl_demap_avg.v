@@ -132,7 +132,7 @@ module pzl_demap_avg #(
     end
   endfunction
 
-  wire [PZL_EST_SHIFT_W-1:0] count_bits_d1 = bit_length(count_q);
+  wire [PZL_EST_SHIFT_W-1:0] count_bits_d1 = bit_length(count_d1);
 
   reg [PZL_DMP_ENERGY_W-1:0] energy_d2;
   reg [ PZL_EST_SHIFT_W-1:0] weight_d2;
@@ -147,7 +147,7 @@ module pzl_demap_avg #(
     weight_d2     <= (count_bits_d1 < shift_d1) ? count_bits_d1 : shift_d1;
     m2_d2         <= m2_q;
     m4_d2         <= m4_q;
-    count_pipe[2] <= (count_q == COUNT_MAX) ? COUNT_MAX : count_q + 1'b1;
+    count_pipe[2] <= (count_d1 == COUNT_MAX) ? COUNT_MAX : count_d1 + 1'b1;
     for (stage = 3; stage <= WRITE_STAGE; stage = stage + 1) begin
       count_pipe[stage] <= count_pipe[stage-1];
     end
