@@ -20,6 +20,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pzl_demap_est.v" -match "*'bit_count'*"
 
 // the early slot of the next token is used only by units that read per-carrier arrays one cycle ahead
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pzl_interp.v" -match "*mf_pre_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/pzl_ted.v" -match "*itp_pre_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pzl_cpr.v" -match "*ted_pre_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pzl_demap.v" -match "*cpr_pre_*"

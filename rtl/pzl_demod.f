@@ -12,6 +12,8 @@ rtl/pzl_interp_farrow.v
 rtl/pzl_interp.v
 rtl/pzl_ted_lock.v
 rtl/pzl_ted_loop.v
+rtl/pzl_ted_entry.v
+rtl/pzl_ted_detect.v
 rtl/pzl_ted.v
 rtl/pzl_cpr_detect.v
 rtl/pzl_cpr_loop.v

@@ -216,6 +216,115 @@ module pzl_ted_norm_checker #(
 
 endmodule
 
+module pzl_ted_rmw_checker #(
+    parameter NUM_CARRIERS = 32,
+    parameter string NAME = ""
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic rd_valid,
+    input logic [$clog2(NUM_CARRIERS)-1:0] rd_slot,
+    input logic owner_valid,
+    input logic [$clog2(NUM_CARRIERS)-1:0] owner_slot,
+    input logic wr_valid,
+    input logic [$clog2(NUM_CARRIERS)-1:0] wr_slot
+);
+
+  // a carrier's word is owed a write from the owner until the write lands
+  logic [NUM_CARRIERS-1:0] owed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed <= '0;
+    end else begin
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        if (owner_valid && owner_slot == $clog2(NUM_CARRIERS)'(carrier)) begin
+          owed[carrier] <= 1'b1;
+        end else if (wr_valid && wr_slot == $clog2(NUM_CARRIERS)'(carrier)) begin
+          owed[carrier] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  property write_before_next_read;
+    @(posedge clk) disable iff (!rst_n)
+      rd_valid |-> !owed[rd_slot];
+  endproperty
+  assert property (write_before_next_read)
+  else $error("pzl_ted: %s of carrier %0d read again before its write-back", NAME, rd_slot);
+
+endmodule
+
+module pzl_ted_config_checker #(
+    parameter NUM_CARRIERS = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic entry_valid,
+    input logic entry_apply,
+    input logic [$clog2(NUM_CARRIERS)-1:0] entry_slot,
+    input logic exit_valid,
+    input logic exit_apply,
+    input logic [$clog2(NUM_CARRIERS)-1:0] exit_slot,
+    input logic [NUM_CARRIERS-1:0] ctx_direct_apply,
+    input logic [32*NUM_CARRIERS-1:0] ctx_shadow_cfg,
+    input logic [32*NUM_CARRIERS-1:0] ctx_shadow_tloop,
+    input logic [24*NUM_CARRIERS-1:0] ctx_shadow_tpull
+);
+
+  `include "pzl_defs.vh"
+
+  localparam SLOT_W = $clog2(NUM_CARRIERS);
+  localparam COUNT_W = 4;
+
+  // on-time tokens of each carrier between entry and the gains read, and marked ones among them
+  logic [COUNT_W-1:0] in_flight[NUM_CARRIERS];
+  logic [NUM_CARRIERS-1:0] marked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marked <= '0;
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        in_flight[carrier] <= '0;
+      end
+    end else begin
+      for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+        logic enter;
+        logic leave;
+        enter = entry_valid && entry_slot == SLOT_W'(carrier);
+        leave = exit_valid && exit_slot == SLOT_W'(carrier);
+        in_flight[carrier] <= in_flight[carrier] + COUNT_W'(enter) - COUNT_W'(leave);
+        if (enter && entry_apply) begin
+          marked[carrier] <= 1'b1;
+        end else if (leave && exit_apply) begin
+          marked[carrier] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // the gains are read late, which equals a read at entry only under these two rules
+  for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_carrier
+    property no_direct_apply_inside;
+      @(posedge clk) disable iff (!rst_n)
+        ctx_direct_apply[carrier] |-> in_flight[carrier] == '0;
+    endproperty
+    assert property (no_direct_apply_inside)
+    else $error("pzl_ted: direct apply of carrier %0d with an on-time token inside", carrier);
+
+    property shadow_held_for_marked;
+      @(posedge clk) disable iff (!rst_n)
+        marked[carrier] |-> $stable(ctx_shadow_tloop[carrier*32+:32])
+            && $stable(ctx_shadow_tpull[carrier*24+:24])
+            && $stable(ctx_shadow_cfg[carrier*32+PZL_CFG_MU_LSB+:2]);
+    endproperty
+    assert property (shadow_held_for_marked)
+    else $error("pzl_ted: shadow of carrier %0d changed while its marked token is inside", carrier);
+  end
+
+endmodule
+
 bind pzl_ted pzl_ted_checker #(
     .NUM_CARRIERS(NUM_CARRIERS)
 ) u_pzl_ted_checker (
@@ -235,7 +344,7 @@ bind pzl_ted pzl_ted_checker #(
     .ted_tlock      (ted_tlock)
 );
 
-bind pzl_ted pzl_ted_spacing_checker #(
+bind pzl_ted_entry pzl_ted_spacing_checker #(
     .NUM_CARRIERS(NUM_CARRIERS),
     .STAGE       (0)
 ) u_pzl_ted_spacing_entry (
@@ -245,7 +354,7 @@ bind pzl_ted pzl_ted_spacing_checker #(
     .slot (slot_s0)
 );
 
-bind pzl_ted pzl_ted_spacing_checker #(
+bind pzl_ted_detect pzl_ted_spacing_checker #(
     .NUM_CARRIERS(NUM_CARRIERS),
     .STAGE       (21)
 ) u_pzl_ted_spacing_prev (
@@ -291,8 +400,8 @@ bind pzl_ted pzl_ted_norm_checker #(
 ) u_pzl_ted_norm_checker (
     .clk             (clk),
     .rst_n           (rst_n),
-    .cordic_load     (symbol_s0 && mode_zero_s0),
-    .recip_load      (symbol_s0 && mode_minus1_s0),
+    .cordic_load     (u_entry.symbol_s0 && u_entry.mode_zero_s0),
+    .recip_load      (u_entry.symbol_s0 && u_entry.mode_minus1_s0),
     .cordic_i_s1     (cordic_i_s1),
     .cordic_q_s1     (cordic_q_s1),
     .recip_i_s1      (recip_i_s1),
@@ -331,4 +440,78 @@ bind pzl_ted_lock pzl_gated_stage_checker #(
     .rst_n      (rst_n),
     .token      ({token_valid, valid_s1}),
     .gate_enable(stage_load)
+);
+
+bind pzl_ted_lock pzl_ted_rmw_checker #(
+    .NUM_CARRIERS(NUM_CARRIERS),
+    .NAME        ("lock word")
+) u_pzl_ted_rmw_lock (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rd_valid   (valid_s3),
+    .rd_slot    (slot_s3),
+    .owner_valid(valid_s3),
+    .owner_slot (slot_s3),
+    .wr_valid   (valid_s7),
+    .wr_slot    (slot_s7)
+);
+
+bind pzl_ted_detect pzl_ted_rmw_checker #(
+    .NUM_CARRIERS(NUM_CARRIERS),
+    .NAME        ("previous normalized sample")
+) u_pzl_ted_rmw_prev (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rd_valid   (valid_s20),
+    .rd_slot    (slot_s20),
+    .owner_valid(valid_s20),
+    .owner_slot (slot_s20),
+    .wr_valid   (valid_s21),
+    .wr_slot    (slot_s21)
+);
+
+bind pzl_ted_loop pzl_ted_rmw_checker #(
+    .NUM_CARRIERS(NUM_CARRIERS),
+    .NAME        ("integrator")
+) u_pzl_ted_rmw_integ (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rd_valid   (valid_s27),
+    .rd_slot    (slot_s27),
+    .owner_valid(valid_s27),
+    .owner_slot (slot_s27),
+    .wr_valid   (valid_s30),
+    .wr_slot    (slot_s30)
+);
+
+// the active MU is read one cycle ahead of itp_valid and a marked token writes it at s0
+bind pzl_ted_entry pzl_ted_rmw_checker #(
+    .NUM_CARRIERS(NUM_CARRIERS),
+    .NAME        ("active MU")
+) u_pzl_ted_rmw_mode (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rd_valid   (itp_pre_valid),
+    .rd_slot    (itp_pre_slot),
+    .owner_valid(itp_valid && itp_ontime && itp_apply),
+    .owner_slot (itp_slot),
+    .wr_valid   (ted_applied_valid),
+    .wr_slot    (ted_applied_slot)
+);
+
+bind pzl_ted pzl_ted_config_checker #(
+    .NUM_CARRIERS(NUM_CARRIERS)
+) u_pzl_ted_config_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .entry_valid     (itp_valid && itp_ontime),
+    .entry_apply     (itp_apply),
+    .entry_slot      (itp_slot),
+    .exit_valid      (valid_s24),
+    .exit_apply      (apply_s24),
+    .exit_slot       (slot_s24),
+    .ctx_direct_apply(ctx_direct_apply),
+    .ctx_shadow_cfg  (ctx_shadow_cfg),
+    .ctx_shadow_tloop(ctx_shadow_tloop),
+    .ctx_shadow_tpull(ctx_shadow_tpull)
 );

@@ -249,6 +249,15 @@ int main(int argc, char** argv) {
   Token previous;
   long errors = 0;
 
+  // the token decision of each cycle is drawn one cycle early, for itp_pre_valid
+  std::vector<uint64_t> apply_inside_until(kCarriers, 0);
+  auto draw_token = [&](uint64_t at) {
+    const Stimulus& next = stimulus[at % kCarriers];
+    bool direct = !next.running && at >= next.resume_cycle && at >= next.last_token_cycle + kDrainCycles;
+    return !direct && next.running && at >= next.resume_cycle && chance(next.strobe_rate);
+  };
+  bool token_drawn = false;
+
   auto report = [&](uint64_t cycle, const char* what) {
     if (errors < 20) printf("cycle %llu: %s\n", (unsigned long long)cycle, what);
     ++errors;
@@ -290,9 +299,10 @@ int main(int argc, char** argv) {
     if (chance(1.0 / 3000)) tlock = random_tlock();
     if (chance(1.0 / 500)) rho_min = random_rho_min();
 
-    // shadow writes of carriers without an apply in flight
-    if (chance(1.0 / 200)) {
-      int carrier = random_range(0, kCarriers - 1);
+    // shadow writes of carriers without an apply in flight, the commit rules refuse the others
+    int written = random_range(0, kCarriers - 1);
+    if (chance(1.0 / 200) && cycle >= apply_inside_until[written]) {
+      int carrier = written;
       shadow_tloop[carrier] = random_tloop();
       shadow_tpull[carrier] = random_tpull();
       if (chance(0.5)) shadow_cfg[carrier] = random_cfg();
@@ -313,17 +323,19 @@ int main(int argc, char** argv) {
       stim.strobe_rate = std::uniform_real_distribution<double>(0.25, 1.0)(rng);
       stim.style = chance(0.5) ? kSignal : random_range(0, kStyles - 1);
       stim.resume_cycle = cycle + kCarriers;
-    } else if (stim.running && cycle >= stim.resume_cycle && chance(stim.strobe_rate)) {
+    } else if (token_drawn) {
       token.valid = true;
       token.slot = slot;
       token.ontime = stim.next_ontime;
       token.first = stim.first_due;
       token.scnt = stim.scnt;
-      if (token.ontime && !token.first && chance(1.0 / 40)) {
+      // a further commit waits until the marked symbol has left, as pending does
+      if (token.ontime && !token.first && cycle >= apply_inside_until[slot] && chance(1.0 / 40)) {
         shadow_tloop[slot] = random_tloop();
         shadow_tpull[slot] = random_tpull();
         if (chance(0.7)) shadow_cfg[slot] = random_cfg();
         token.apply = true;
+        apply_inside_until[slot] = cycle + kCorrLatency;
       }
       if (chance(0.002)) stim.style = random_range(0, kStyles - 1);
       random_sample(stim.style, token.ontime, token.i, token.q);
@@ -338,6 +350,9 @@ int main(int argc, char** argv) {
     stim.scnt = (stim.scnt + 1) & 0xff;
 
     // drive cycle inputs
+    token_drawn = draw_token(cycle + 1);
+    dut->itp_pre_valid = token_drawn;
+    dut->itp_pre_slot = (cycle + 1) % kCarriers;
     dut->itp_valid = token.valid;
     dut->itp_slot = token.slot;
     dut->itp_first = token.first;

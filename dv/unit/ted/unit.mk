@@ -8,6 +8,8 @@ TED_TEST_SOURCES := \
 	rtl/pzl_ted_norm_recip.v \
 	rtl/pzl_ted_lock.v \
 	rtl/pzl_ted_loop.v \
+	rtl/pzl_ted_entry.v \
+	rtl/pzl_ted_detect.v \
 	rtl/pzl_ted.v \
 	$(TECH_FILES) \
 	dv/checkers/pzl_shared_checkers.sv \
