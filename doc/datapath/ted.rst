@@ -93,26 +93,37 @@ interpolant instead, that mid interpolant is stored and the next on-time
 interpolant is the first symbol and carries ``ted_first``.
 
 Reset sets ``LOCK`` to 0 and the active copy to the register reset values
-(``MU`` = 0, mu = 1). The other states have no reset, because the first
-symbol never reads them. ``ctx_direct_apply[c]`` also clears ``LOCK`` of
-carrier ``c``, so a carrier that is enabled again does not show the lock of
-its previous run.
+(``MU`` = 0, mu = 1). ``INTEG``, ``SP``, ``SD``, ``AGE`` and ``MID`` have no
+reset, because the first symbol never reads them. ``PREV`` reads as 0 until it
+is written after reset, which is its value in the model at power-up (see
+Storage). ``ctx_direct_apply[c]`` also clears ``LOCK`` of carrier ``c``, so a
+carrier that is enabled again does not show the lock of its previous run.
 
 Configuration
 ~~~~~~~~~~~~~
 
-Every on-time interpolant reads ``TLOOP``, ``TPULL`` and ``MU`` from the
-active copy at entry, in the cycle after its ``itp_valid``, and uses those
-values through the whole pipeline. An on-time interpolant with ``itp_apply``
-loads the active copy from ``ctx_shadow_tloop``, ``ctx_shadow_tpull`` and the
-``MU`` field of ``ctx_shadow_cfg`` in that cycle, which is the cycle of
-``ted_applied_valid``, and is itself processed with the new values.
-``ctx_direct_apply`` loads the flagged carriers at the clock edge that ends
-the cycle. Reserved bits of ``TLOOP`` are ignored.
+Every on-time interpolant uses the values of ``TLOOP``, ``TPULL`` and ``MU``
+that the active copy holds when it enters. An on-time interpolant with
+``itp_apply`` loads the active copy from ``ctx_shadow_tloop``,
+``ctx_shadow_tpull`` and the ``MU`` field of ``ctx_shadow_cfg`` and is itself
+processed with the new values. It reports the load with ``ted_applied_valid``
+in the cycle after its ``itp_valid``. ``ctx_direct_apply`` loads the flagged
+carriers at the clock edge that ends the cycle. Reserved bits of ``TLOOP`` are
+ignored.
+
+The fields are read where they are used. ``MU`` is read in the cycle before
+``itp_valid`` with ``itp_pre_slot``, or taken from the shadow in the cycle of
+``itp_valid`` for a marked interpolant. ``TLOOP`` and ``TPULL`` are read at
+s24, one stage ahead of the gain products, and a marked interpolant loads them
+from the shadow there. This equals a read at entry because of two rules of
+the commit scheme. A direct apply is only issued when no token of the carrier
+is in the pipeline, and the shadows of a carrier are held from the commit
+until its marked symbol has reached the output FIFO, which is long after
+s24. ``pzl_ted_config_checker`` asserts both.
 
 The global registers ``TLOCK`` and ``RHO_MIN`` are sampled for each on-time
-interpolant in the same entry cycle and travel with it. Bits ``[31:16]`` of
-``RHO_MIN`` are ignored.
+interpolant in the cycle after its ``itp_valid`` and travel with it. Bits
+``[31:16]`` of ``RHO_MIN`` are ignored.
 
 A change of ``MU`` needs no restart. ``PREV`` still holds ``n(x)`` of the
 old mode, so the first difference after the change mixes the two
@@ -517,10 +528,95 @@ For an on-time interpolant with ``itp_valid`` in cycle ``e``:
 
 Every on-time interpolant produces exactly one correction and one symbol
 token, the first symbol included (its correction is 0). A mid interpolant
-produces neither. The stored states of a carrier are read and written back
-within 15 cycles, so on-time interpolants of one carrier must be at least
-``2N`` cycles apart, which the interpolator guarantees because ``W`` is at
-least 1.0.
+produces neither. On-time interpolants of one carrier must be at least ``2N``
+cycles apart, which the interpolator guarantees because ``W`` is at least
+1.0.
+
+Storage
+~~~~~~~
+
+Stage ``sK`` of an on-time interpolant with ``itp_valid`` in cycle ``e`` is
+cycle ``e + 1 + K``. Each stored word sits in its own ``pzl_ram_1r1w`` array
+with a single writer. The words are written at different stages, so they
+cannot share an array. Every read is issued one cycle before the stage that uses the data, with the
+slot of the stage before, and no read needs a bypass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 8 18 18 22
+
+   * - Array
+     - Fields
+     - Bits
+     - Read issued
+     - Written
+     - Spacing
+   * - ``u_mid_ram``
+     - ``MID``
+     - 32
+     - s0, on-time
+     - s0, mid
+     - at least ``N``
+   * - ``u_lock_ram``
+     - ``SP``, ``SD``, ``AGE``
+     - 79
+     - s3
+     - s7
+     - 4 of ``2N - 2``
+   * - ``u_prev_ram``
+     - ``PREV``
+     - 32
+     - s20
+     - s21
+     - 1 of ``2N - 2``
+   * - ``u_integ_ram``
+     - ``INTEG``
+     - 30
+     - s27
+     - s30
+     - 3 of ``2N - 2``
+
+The spacing column gives the cycles from the read to the write of one token
+against the budget. ``pzl_ted_rmw_checker`` asserts for each array that the
+write of a carrier's word lands before the next read of that word is issued.
+Every array stays below 4,096 bits in both builds and is therefore built as
+gated flop rows.
+
+``PREV`` has a valid bit per carrier in flops. Reset and ``itp_first`` at s0
+clear it, and the write at s21 sets it. While it is clear, ``PREV`` reads as 0.
+A first symbol never uses ``PREV``, so the bit only matters for a carrier
+whose first symbol after reset carries no ``first``.
+
+The following per-carrier values are flop rows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Value
+     - Bits
+     - Reason
+   * - ``LOCK``
+     - 1
+     - Read back as ``ted_lock`` in parallel
+   * - Valid bit of ``PREV``
+     - 1
+     - Reset clears every row at once
+   * - First on mid
+     - 1
+     - A direct apply clears several rows at once
+   * - ``MU``
+     - 2
+     - Active copy, loaded by direct apply
+   * - ``TLOOP``, ``TPULL``
+     - 26, 24
+     - Active copy, loaded by direct apply
+
+A direct apply loads every flagged carrier at one clock edge, and several
+carriers can be flagged in the same cycle. An array with one write port
+cannot take these loads, and a later load from the shadow would take shadow
+writes made after the direct apply, so the active copy stays in flop rows.
+Its rows are read only at the two points above.
 
 Registers
 ~~~~~~~~~
