@@ -448,12 +448,12 @@ bind pzl_ted_lock pzl_ted_rmw_checker #(
 ) u_pzl_ted_rmw_lock (
     .clk        (clk),
     .rst_n      (rst_n),
-    .rd_valid   (valid_s3),
-    .rd_slot    (slot_s3),
-    .owner_valid(valid_s3),
-    .owner_slot (slot_s3),
-    .wr_valid   (valid_s7),
-    .wr_slot    (slot_s7)
+    .rd_valid   (u_lock_ram.rd_en),
+    .rd_slot    (u_lock_ram.rd_addr),
+    .owner_valid(u_lock_ram.rd_en),
+    .owner_slot (u_lock_ram.rd_addr),
+    .wr_valid   (u_lock_ram.wr_en),
+    .wr_slot    (u_lock_ram.wr_addr)
 );
 
 bind pzl_ted_detect pzl_ted_rmw_checker #(
@@ -462,12 +462,12 @@ bind pzl_ted_detect pzl_ted_rmw_checker #(
 ) u_pzl_ted_rmw_prev (
     .clk        (clk),
     .rst_n      (rst_n),
-    .rd_valid   (valid_s20),
-    .rd_slot    (slot_s20),
-    .owner_valid(valid_s20),
-    .owner_slot (slot_s20),
-    .wr_valid   (valid_s21),
-    .wr_slot    (slot_s21)
+    .rd_valid   (u_prev_ram.rd_en),
+    .rd_slot    (u_prev_ram.rd_addr),
+    .owner_valid(u_prev_ram.rd_en),
+    .owner_slot (u_prev_ram.rd_addr),
+    .wr_valid   (u_prev_ram.wr_en),
+    .wr_slot    (u_prev_ram.wr_addr)
 );
 
 bind pzl_ted_loop pzl_ted_rmw_checker #(
@@ -476,15 +476,15 @@ bind pzl_ted_loop pzl_ted_rmw_checker #(
 ) u_pzl_ted_rmw_integ (
     .clk        (clk),
     .rst_n      (rst_n),
-    .rd_valid   (valid_s27),
-    .rd_slot    (slot_s27),
-    .owner_valid(valid_s27),
-    .owner_slot (slot_s27),
-    .wr_valid   (valid_s30),
-    .wr_slot    (slot_s30)
+    .rd_valid   (u_integ_ram.rd_en),
+    .rd_slot    (u_integ_ram.rd_addr),
+    .owner_valid(u_integ_ram.rd_en),
+    .owner_slot (u_integ_ram.rd_addr),
+    .wr_valid   (u_integ_ram.wr_en),
+    .wr_slot    (u_integ_ram.wr_addr)
 );
 
-// the active MU is read one cycle ahead of itp_valid and a marked token writes it at s0
+// the active MU is read one cycle ahead of itp_valid and a marked token writes its row at s0
 bind pzl_ted_entry pzl_ted_rmw_checker #(
     .NUM_CARRIERS(NUM_CARRIERS),
     .NAME        ("active MU")
@@ -495,8 +495,8 @@ bind pzl_ted_entry pzl_ted_rmw_checker #(
     .rd_slot    (itp_pre_slot),
     .owner_valid(itp_valid && itp_ontime && itp_apply),
     .owner_slot (itp_slot),
-    .wr_valid   (ted_applied_valid),
-    .wr_slot    (ted_applied_slot)
+    .wr_valid   (load_s0),
+    .wr_slot    (slot_s0)
 );
 
 bind pzl_ted pzl_ted_config_checker #(
