@@ -197,10 +197,8 @@ module pzl_ted_entry (
       end
     end else begin
       for (carrier = 0; carrier < NUM_CARRIERS; carrier = carrier + 1) begin
-        if (ctx_direct_apply[carrier]) begin
+        if (ctx_direct_apply[carrier] || load_select_s0[carrier]) begin
           active_mode[carrier] <= ctx_shadow_cfg[carrier*REG_W+PZL_CFG_MU_LSB+:MODE_W];
-        end else if (load_select_s0[carrier]) begin
-          active_mode[carrier] <= mode_field_s0;
         end
       end
 

@@ -92,7 +92,7 @@ module pzl_ted_loop (
   };
   wire [PZL_TPULL_W-1:0] shadow_tpull_s24 = ctx_shadow_tpull[slot_s24*PZL_TPULL_W+:PZL_TPULL_W];
 
-  // a marked token loads its carrier's row from the shadow here and uses it itself
+  // a marked token loads its carrier's row from the shadow here and uses the shadow itself
   wire [GAINS_W-1:0] gains_s24 = apply_s24 ? shadow_gains_s24 : active_gains[slot_s24];
   wire [PZL_TPULL_W-1:0] tpull_s24 = apply_s24 ? shadow_tpull_s24 : active_tpull[slot_s24];
   wire [NUM_CARRIERS-1:0] load_select_s24 = (valid_s24 & apply_s24) ? (ONE_HOT_BASE << slot_s24) : {NUM_CARRIERS{1'b0}};
@@ -105,7 +105,7 @@ module pzl_ted_loop (
       end
     end else begin
       for (carrier = 0; carrier < NUM_CARRIERS; carrier = carrier + 1) begin
-        if (ctx_direct_apply[carrier]) begin
+        if (ctx_direct_apply[carrier] || load_select_s24[carrier]) begin
           active_gains[carrier] <= {
             ctx_shadow_tloop[carrier*REG_W+PZL_GAIN_KI_SHIFT_LSB+:PZL_GAIN_SHIFT_W],
             ctx_shadow_tloop[carrier*REG_W+PZL_GAIN_KI_MANT_LSB+:PZL_GAIN_MANT_W],
@@ -113,9 +113,6 @@ module pzl_ted_loop (
             ctx_shadow_tloop[carrier*REG_W+PZL_GAIN_KP_MANT_LSB+:PZL_GAIN_MANT_W]
           };
           active_tpull[carrier] <= ctx_shadow_tpull[carrier*PZL_TPULL_W+:PZL_TPULL_W];
-        end else if (load_select_s24[carrier]) begin
-          active_gains[carrier] <= gains_s24;
-          active_tpull[carrier] <= tpull_s24;
         end
       end
     end
