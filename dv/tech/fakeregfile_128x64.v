@@ -40,4 +40,14 @@ module fakeregfile_128x64 (
     end
   end
 
+`ifndef SYNTHESIS
+  // both clocks come from one gated clock, so a write in the read's cycle has wen_in high here
+  always @(posedge rclk) begin
+    if (ren_in && wen_in) begin
+      assert (raddr_in != waddr_in)
+      else $error("%m: read and write of row %0d in one cycle", raddr_in);
+    end
+  end
+`endif
+
 endmodule

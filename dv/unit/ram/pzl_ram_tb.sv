@@ -1,6 +1,6 @@
 module pzl_ram_tb;
 
-  localparam NUM_CASES = 6;
+  localparam NUM_CASES = 8;
   localparam TIMEOUT_CYCLES = 100000;
 
   reg clk = 1'b0;
@@ -16,6 +16,8 @@ module pzl_ram_tb;
   pzl_ram_tb_case #(.WIDTH(49),  .DEPTH(512), .EXPECT_MACRO(1), .SEED(14)) u_49x512  (.clk(clk), .done(done[3]), .errors(errors[3]));
   pzl_ram_tb_case #(.WIDTH(80),  .DEPTH(64),  .EXPECT_MACRO(1), .SEED(15)) u_80x64   (.clk(clk), .done(done[4]), .errors(errors[4]));
   pzl_ram_tb_case #(.WIDTH(12),  .DEPTH(20),  .EXPECT_MACRO(0), .SEED(16)) u_12x20   (.clk(clk), .done(done[5]), .errors(errors[5]));
+  pzl_ram_tb_case #(.WIDTH(960), .DEPTH(8),   .EXPECT_MACRO(1), .SEED(17)) u_960x8   (.clk(clk), .done(done[6]), .errors(errors[6]));
+  pzl_ram_tb_case #(.WIDTH(960), .DEPTH(32),  .EXPECT_MACRO(1), .SEED(18)) u_960x32  (.clk(clk), .done(done[7]), .errors(errors[7]));
 
   initial begin
     fork
