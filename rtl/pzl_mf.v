@@ -222,6 +222,28 @@ module pzl_mf (
     mf_coef_s3 <= mf_coef_table[mf_set_s2*PZL_MF_SET_BITS+:PZL_MF_SET_BITS];
   end
 
+  // history of both rails, one word per carrier, read at entry and written back two stages later
+  wire [PZL_MF_HIST_W-1:0] mf_history_i_s1;
+  wire [PZL_MF_HIST_W-1:0] mf_history_q_s1;
+  wire [PZL_MF_HIST_W-1:0] mf_history_i_s2;
+  wire [PZL_MF_HIST_W-1:0] mf_history_q_s2;
+  wire [SLOT_W-1:0] mf_slot_s2;
+
+  assign mf_slot_s2 = mf_slot_q[SLOT_W+:SLOT_W];
+
+  pzl_ram_1r1w #(
+      .WIDTH(2 * PZL_MF_HIST_W),
+      .DEPTH(NUM_CARRIERS)
+  ) u_history (
+      .clk    (clk),
+      .rd_en  (ing_valid),
+      .rd_addr(ing_slot),
+      .rd_data({mf_history_q_s1, mf_history_i_s1}),
+      .wr_en  (mf_valid_q[2]),
+      .wr_addr(mf_slot_s2),
+      .wr_data({mf_history_q_s2, mf_history_i_s2})
+  );
+
   // rails
   pzl_mf_rail #(
       .NUM_CARRIERS(NUM_CARRIERS)
@@ -229,9 +251,10 @@ module pzl_mf (
       .clk            (clk),
       .rst_n          (rst_n),
       .mf_valid_s0    (ing_valid),
-      .mf_slot_s0     (ing_slot),
       .mf_first_s0    (ing_first),
       .mf_sample_s0   (ing_i),
+      .mf_history_s1  (mf_history_i_s1),
+      .mf_history_s2  (mf_history_i_s2),
       .mf_coef_s3     (mf_coef_s3),
       .mf_filtered_s12(mf_i)
   );
@@ -242,9 +265,10 @@ module pzl_mf (
       .clk            (clk),
       .rst_n          (rst_n),
       .mf_valid_s0    (ing_valid),
-      .mf_slot_s0     (ing_slot),
       .mf_first_s0    (ing_first),
       .mf_sample_s0   (ing_q),
+      .mf_history_s1  (mf_history_q_s1),
+      .mf_history_s2  (mf_history_q_s2),
       .mf_coef_s3     (mf_coef_s3),
       .mf_filtered_s12(mf_q)
   );

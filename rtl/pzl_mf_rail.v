@@ -2,19 +2,22 @@ module pzl_mf_rail (
     clk,
     rst_n,
     mf_valid_s0,
-    mf_slot_s0,
     mf_first_s0,
     mf_sample_s0,
+    mf_history_s1,
+    mf_history_s2,
     mf_coef_s3,
     mf_filtered_s12
 );
 
+  // the build parameter is passed to every layout block, the rail itself holds no per-carrier state
+  /* verilator lint_off UNUSEDPARAM */
   parameter NUM_CARRIERS = 32;
+  /* verilator lint_on UNUSEDPARAM */
 
   `include "pzl_defs.vh"
   `include "pzl_mf_defs.vh"
 
-  localparam SLOT_W = $clog2(NUM_CARRIERS);
   localparam LAST_STAGE = 11;
 
   localparam signed [PZL_MF_ACC_W-1:0] OUT_MAX = (1 << (PZL_DATA_W - 1)) - 1;
@@ -23,9 +26,10 @@ module pzl_mf_rail (
   input wire clk;
   input wire rst_n;
   input wire mf_valid_s0;
-  input wire [SLOT_W-1:0] mf_slot_s0;
   input wire mf_first_s0;
   input wire [PZL_IQ_W-1:0] mf_sample_s0;
+  input wire [PZL_MF_HIST_W-1:0] mf_history_s1;
+  output wire [PZL_MF_HIST_W-1:0] mf_history_s2;
   input wire [PZL_MF_SET_BITS-1:0] mf_coef_s3;
   output wire [PZL_DATA_W-1:0] mf_filtered_s12;
 
@@ -59,39 +63,23 @@ module pzl_mf_rail (
     end
   endgenerate
 
-  // history read
-  wire [PZL_MF_HIST_W-1:0] mf_history_s1;
-  reg [SLOT_W-1:0] mf_slot_s1;
+  // history from the shared array in pzl_mf
   reg mf_first_s1;
   reg [PZL_IQ_W-1:0] mf_sample_s1;
 
   always @(posedge mf_stage_clk[0]) begin
-    mf_slot_s1 <= mf_slot_s0;
     mf_first_s1 <= mf_first_s0;
     mf_sample_s1 <= mf_sample_s0;
   end
 
   // window, newest sample in the low bits
-  reg [SLOT_W-1:0] mf_slot_s2;
   reg [PZL_MF_WINDOW_W-1:0] mf_window_s2;
 
   always @(posedge mf_stage_clk[1]) begin
-    mf_slot_s2 <= mf_slot_s1;
     mf_window_s2 <= {mf_first_s1 ? {PZL_MF_HIST_W{1'b0}} : mf_history_s1, mf_sample_s1};
   end
 
-  pzl_ram_1r1w #(
-      .WIDTH(PZL_MF_HIST_W),
-      .DEPTH(NUM_CARRIERS)
-  ) u_history (
-      .clk    (clk),
-      .rd_en  (mf_valid_s0),
-      .rd_addr(mf_slot_s0),
-      .rd_data(mf_history_s1),
-      .wr_en  (mf_valid_q[2]),
-      .wr_addr(mf_slot_s2),
-      .wr_data(mf_window_s2[PZL_MF_HIST_W-1:0])
-  );
+  assign mf_history_s2 = mf_window_s2[PZL_MF_HIST_W-1:0];
 
   // symmetric pre-add
   reg [PZL_MF_PREADD_W*PZL_NUM_COEF-1:0] mf_preadd_s3;

@@ -18,14 +18,10 @@ module pzl_mf_checker #(
     input logic [7:0] mf_scnt,
     input logic mf_applied_valid,
     input logic [SLOT_W-1:0] mf_applied_slot,
-    input logic rail_i_rd_en,
-    input logic [SLOT_W-1:0] rail_i_rd_addr,
-    input logic rail_i_wr_en,
-    input logic [SLOT_W-1:0] rail_i_wr_addr,
-    input logic rail_q_rd_en,
-    input logic [SLOT_W-1:0] rail_q_rd_addr,
-    input logic rail_q_wr_en,
-    input logic [SLOT_W-1:0] rail_q_wr_addr
+    input logic history_rd_en,
+    input logic [SLOT_W-1:0] history_rd_addr,
+    input logic history_wr_en,
+    input logic [SLOT_W-1:0] history_wr_addr
 );
 
   localparam LATENCY = 12;
@@ -35,6 +31,7 @@ module pzl_mf_checker #(
   // cycles since each carrier's last history read
   logic [GAP_W-1:0] since_read[NUM_CARRIERS];
   logic [7:0] in_flight[NUM_CARRIERS];
+  logic [NUM_CARRIERS-1:0] write_owed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -42,9 +39,15 @@ module pzl_mf_checker #(
         since_read[c] <= '1;
         in_flight[c] <= '0;
       end
+      write_owed <= '0;
     end else begin
       for (int c = 0; c < NUM_CARRIERS; c++) begin
-        if (rail_i_rd_en && rail_i_rd_addr == SLOT_W'(c)) begin
+        if (history_rd_en && history_rd_addr == SLOT_W'(c)) begin
+          write_owed[c] <= 1'b1;
+        end else if (history_wr_en && history_wr_addr == SLOT_W'(c)) begin
+          write_owed[c] <= 1'b0;
+        end
+        if (history_rd_en && history_rd_addr == SLOT_W'(c)) begin
           since_read[c] <= 1;
         end else if (since_read[c] != '1) begin
           since_read[c] <= since_read[c] + 1'b1;
@@ -69,18 +72,17 @@ module pzl_mf_checker #(
 
   // history read-modify-write
   a_token_spacing : assert property (@(posedge clk) disable iff (!rst_n)
-      rail_i_rd_en |-> since_read[rail_i_rd_addr] >= NUM_CARRIERS);
+      history_rd_en |-> since_read[history_rd_addr] >= NUM_CARRIERS);
 
-  a_rails_in_step : assert property (@(posedge clk) disable iff (!rst_n)
-      rail_i_rd_en == rail_q_rd_en && rail_i_wr_en == rail_q_wr_en &&
-      (!rail_i_rd_en || rail_i_rd_addr == rail_q_rd_addr) &&
-      (!rail_i_wr_en || rail_i_wr_addr == rail_q_wr_addr));
+  // the word of the carrier's previous token is written back before the next read
+  a_history_rmw_spacing : assert property (@(posedge clk) disable iff (!rst_n)
+      history_rd_en |-> !write_owed[history_rd_addr]);
 
-  a_ram_i_collision : assert property (@(posedge clk) disable iff (!rst_n)
-      !(rail_i_rd_en && rail_i_wr_en && rail_i_rd_addr == rail_i_wr_addr));
+  a_history_write_read : assert property (@(posedge clk) disable iff (!rst_n)
+      history_wr_en |-> write_owed[history_wr_addr]);
 
-  a_ram_q_collision : assert property (@(posedge clk) disable iff (!rst_n)
-      !(rail_q_rd_en && rail_q_wr_en && rail_q_rd_addr == rail_q_wr_addr));
+  a_ram_collision : assert property (@(posedge clk) disable iff (!rst_n)
+      !(history_rd_en && history_wr_en && history_rd_addr == history_wr_addr));
 
   // configuration
   a_apply_report : assert property (@(posedge clk) disable iff (!rst_n)
@@ -139,14 +141,10 @@ bind pzl_mf pzl_mf_checker #(
     .mf_scnt          (mf_scnt),
     .mf_applied_valid (mf_applied_valid),
     .mf_applied_slot  (mf_applied_slot),
-    .rail_i_rd_en     (u_rail_i.u_history.rd_en),
-    .rail_i_rd_addr   (u_rail_i.u_history.rd_addr),
-    .rail_i_wr_en     (u_rail_i.u_history.wr_en),
-    .rail_i_wr_addr   (u_rail_i.u_history.wr_addr),
-    .rail_q_rd_en     (u_rail_q.u_history.rd_en),
-    .rail_q_rd_addr   (u_rail_q.u_history.rd_addr),
-    .rail_q_wr_en     (u_rail_q.u_history.wr_en),
-    .rail_q_wr_addr   (u_rail_q.u_history.wr_addr)
+    .history_rd_en    (u_history.rd_en),
+    .history_rd_addr  (u_history.rd_addr),
+    .history_wr_en    (u_history.wr_en),
+    .history_wr_addr  (u_history.wr_addr)
 );
 
 bind pzl_mf_rail pzl_mf_rail_gate_checker #(
