@@ -606,6 +606,19 @@ module tb_pzl_ctx;
     mf_active_set = '0;
     expect_write_ok("coef of set after idle", coef_address(2, 3), 32'h2);
     expect_read("coef written after idle", coef_address(2, 3), 32'h2);
+
+    // running on set 2, shadow set changed to 5 and not committed, so both stay in use
+    enable_carrier(4, 32'h40);
+    mf_active_set[3*4 +: 3] = 3'd2;
+    expect_write_ok("CFG shadow set 5, enabled, no commit", carrier_address(4, PZL_CREG_CFG), 32'hA1);
+    expect_equal("shadow change leaves the carrier enabled", ing_active_enable[4], 1);
+    expect_write_refused("coef of running set with another shadow set", coef_address(2, 7), 32'h3);
+    expect_read("running set unchanged", coef_address(2, 7), 32'(2000 - 7 * 17 - 4000));
+    expect_write_refused("coef of uncommitted shadow set", coef_address(5, 7), 32'h3);
+    expect_write_ok("coef of a set neither selects", coef_address(3, 7), 32'h3);
+    disable_carrier(4);
+    mf_active_set = '0;
+    expect_write_ok("coef of set 2 after disable", coef_address(2, 7), 32'h3);
     expect_write_ok("CFG back to reset", carrier_address(1, PZL_CREG_CFG), 32'h22);
     expect_write_ok("CFG back to reset", carrier_address(3, PZL_CREG_CFG), 32'h22);
   endtask
