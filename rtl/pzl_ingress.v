@@ -139,20 +139,29 @@ module pzl_ingress (
   // no dependence on ctx_align_hold, which pzl_ctx may derive from this output
   assign ing_idle = (ing_stop_count_q != {SLOT_W{1'b0}}) || (!ing_aligned_q && !ing_accept_s0);
 
-  // per-carrier state
+  // per-carrier flags and the gain readback row, the count and target are in arrays below
   reg [NUM_CARRIERS-1:0] ing_enable_q;
   reg [NUM_CARRIERS-1:0] ing_started_q;
   reg [NUM_CARRIERS-1:0] ing_armed_q;
-  reg [PZL_SCNT_W*NUM_CARRIERS-1:0] ing_count_q;
-  reg [PZL_SCNT_W*NUM_CARRIERS-1:0] ing_target_q;
   reg [PZL_ING_GAIN_W*NUM_CARRIERS-1:0] ing_gain_q;
 
   assign ing_active_enable = ing_enable_q;
   assign ing_agc_gain = ing_gain_q;
 
+  // array reads in the arrival cycle with the adopted slot
+  wire ing_read_s0;
+  wire ing_mark_hit_s0;
+  wire ing_target_read_s0;
+
+  assign ing_read_s0 = ing_process_s0 && ing_enable_q[ing_slot_s0];
+  assign ing_mark_hit_s0 = itp_mark_valid && (itp_mark_slot == ing_slot_s0);
+  assign ing_target_read_s0 = ing_read_s0 && !ing_mark_hit_s0;
+
   // input register
   reg ing_process_s1;
   reg ing_enable_s1;
+  reg ing_mark_hit_s1;
+  reg [PZL_SCNT_W-1:0] ing_mark_target_s1;
   reg ing_tvalid_s1;
   reg [SLOT_W-1:0] ing_slot_s1;
   reg [SLOT_W-1:0] ing_tuser_s1;
@@ -176,6 +185,8 @@ module pzl_ingress (
       ing_tuser_s1 <= s_axis_tuser;
       ing_tdata_s1 <= s_axis_tdata;
       ing_agc_s1 <= ctx_agc;
+      ing_mark_hit_s1 <= ing_mark_hit_s0;
+      ing_mark_target_s1 <= itp_mark_target;
     end
   end
 
@@ -196,11 +207,45 @@ module pzl_ingress (
   assign ing_mismatch_s1 = ing_tuser_s1 != ing_slot_s1;
   assign ing_real_s1 = ing_tvalid_s1 && !ing_mismatch_s1;
 
+  // the count array is written by the token two stages on, the target array by the mark
+  wire ing_count_write_s2;
+  wire [SLOT_W-1:0] ing_count_write_slot_s2;
+  wire [PZL_SCNT_W-1:0] ing_count_next_s2;
+  wire [PZL_SCNT_W-1:0] ing_count_stored_s1;
+  wire [PZL_SCNT_W-1:0] ing_target_stored_s1;
+
+  pzl_ram_1r1w #(
+      .WIDTH(PZL_SCNT_W),
+      .DEPTH(NUM_CARRIERS)
+  ) u_count (
+      .clk    (clk),
+      .rd_en  (ing_read_s0),
+      .rd_addr(ing_slot_s0),
+      .rd_data(ing_count_stored_s1),
+      .wr_en  (ing_count_write_s2),
+      .wr_addr(ing_count_write_slot_s2),
+      .wr_data(ing_count_next_s2)
+  );
+
+  // a mark in the read's own cycle is not in the array yet, so it is taken from the register
+  pzl_ram_1r1w #(
+      .WIDTH(PZL_SCNT_W),
+      .DEPTH(NUM_CARRIERS)
+  ) u_target (
+      .clk    (clk),
+      .rd_en  (ing_target_read_s0),
+      .rd_addr(ing_slot_s0),
+      .rd_data(ing_target_stored_s1),
+      .wr_en  (itp_mark_valid),
+      .wr_addr(itp_mark_slot),
+      .wr_data(itp_mark_target)
+  );
+
+  // started and armed are the valid bits of the two words
   assign ing_started_s1 = ing_started_q[ing_slot_s1];
   assign ing_armed_s1 = ing_armed_q[ing_slot_s1];
-  assign ing_count_s1 = ing_started_s1 ? ing_count_q[ing_slot_s1*PZL_SCNT_W+:PZL_SCNT_W] :
-                                         {PZL_SCNT_W{1'b0}};
-  assign ing_target_s1 = ing_target_q[ing_slot_s1*PZL_SCNT_W+:PZL_SCNT_W];
+  assign ing_count_s1 = ing_started_s1 ? ing_count_stored_s1 : {PZL_SCNT_W{1'b0}};
+  assign ing_target_s1 = ing_mark_hit_s1 ? ing_mark_target_s1 : ing_target_stored_s1;
   assign ing_gain_s1 = ing_started_s1 ? ing_gain_q[ing_slot_s1*PZL_ING_GAIN_W+:PZL_ING_GAIN_W] :
                                         PZL_ING_GAIN_ONE;
 
@@ -256,6 +301,10 @@ module pzl_ingress (
       ing_rate_s2 <= ing_agc_s1[PZL_AGC_RATE_LSB+:PZL_AGC_RATE_W];
     end
   end
+
+  assign ing_count_write_s2 = ing_token_s2;
+  assign ing_count_write_slot_s2 = ing_slot_s2;
+  assign ing_count_next_s2 = ing_count_s2 + 1'b1;
 
   assign ing_gap_valid = ing_gap_s2;
   assign ing_gap_slot = ing_slot_s2;
@@ -493,17 +542,13 @@ module pzl_ingress (
           ing_enable_q[carrier] <= 1'b0;
           ing_started_q[carrier] <= 1'b0;
           ing_armed_q[carrier] <= 1'b0;
-          ing_count_q[carrier*PZL_SCNT_W+:PZL_SCNT_W] <= {PZL_SCNT_W{1'b0}};
-          ing_target_q[carrier*PZL_SCNT_W+:PZL_SCNT_W] <= {PZL_SCNT_W{1'b0}};
         end else begin
           if (token) begin
             ing_started_q[carrier] <= 1'b1;
-            ing_count_q[carrier*PZL_SCNT_W+:PZL_SCNT_W] <= ing_count_s2 + 1'b1;
           end
 
           if (arm) begin
             ing_armed_q[carrier] <= 1'b1;
-            ing_target_q[carrier*PZL_SCNT_W+:PZL_SCNT_W] <= itp_mark_target;
           end
 
           if (direct) begin

@@ -23,7 +23,12 @@ module pzl_ingress_checker #(
     input logic [NUM_CARRIERS-1:0] ing_active_enable,
     input logic ing_process_s0,
     input logic ing_carrier_on_s1,
-    input logic [SLOT_W-1:0] ing_slot_s1
+    input logic [SLOT_W-1:0] ing_slot_s1,
+    input logic ing_token_s1,
+    input logic count_rd_en,
+    input logic [SLOT_W-1:0] count_rd_addr,
+    input logic count_wr_en,
+    input logic [SLOT_W-1:0] count_wr_addr
 );
 
   localparam LATENCY = 4;
@@ -37,6 +42,25 @@ module pzl_ingress_checker #(
   logic [COUNT_W-1:0] since_token[NUM_CARRIERS];
   logic [COUNT_W-1:0] since_read[NUM_CARRIERS];
   logic [NUM_CARRIERS+LATENCY-2:0] resync_history;
+  logic [NUM_CARRIERS-1:0] count_write_owed;
+
+  // a count read leaves its carrier owing a write until the token writes back, unless a marked
+  // disable drops the token in the next cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_write_owed <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (count_rd_en && count_rd_addr == SLOT_W'(c)) begin
+          count_write_owed[c] <= 1'b1;
+        end else if (count_wr_en && count_wr_addr == SLOT_W'(c)) begin
+          count_write_owed[c] <= 1'b0;
+        end else if (ing_carrier_on_s1 && !ing_token_s1 && ing_slot_s1 == SLOT_W'(c)) begin
+          count_write_owed[c] <= 1'b0;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,6 +136,13 @@ module pzl_ingress_checker #(
   a_idle : assert property (@(posedge clk) disable iff (!rst_n)
       ing_process_s0 |-> !ing_idle);
 
+  // count read-modify-write
+  a_count_rmw_spacing : assert property (@(posedge clk) disable iff (!rst_n)
+      count_rd_en |-> !count_write_owed[count_rd_addr]);
+
+  a_count_write_read : assert property (@(posedge clk) disable iff (!rst_n)
+      count_wr_en |-> count_write_owed[count_wr_addr]);
+
 endmodule
 
 bind pzl_ingress pzl_ingress_checker #(
@@ -138,5 +169,10 @@ bind pzl_ingress pzl_ingress_checker #(
     .ing_active_enable(ing_active_enable),
     .ing_process_s0   (ing_process_s0),
     .ing_carrier_on_s1(ing_carrier_on_s1),
-    .ing_slot_s1      (ing_slot_s1)
+    .ing_slot_s1      (ing_slot_s1),
+    .ing_token_s1     (ing_token_s1),
+    .count_rd_en      (u_count.rd_en),
+    .count_rd_addr    (u_count.rd_addr),
+    .count_wr_en      (u_count.wr_en),
+    .count_wr_addr    (u_count.wr_addr)
 );
