@@ -295,64 +295,108 @@ module pzl_ctx_apb #(
     end
   end
 
-  // shadow registers
+  // shadow registers, one gated row per field so that no bit needs a hold multiplexer
+  localparam NUM_FIELDS = 7;
+  localparam FIELD_CFG = 0;
+  localparam FIELD_STEP = 1;
+  localparam FIELD_TLOOP = 2;
+  localparam FIELD_TPULL = 3;
+  localparam FIELD_CLOOP = 4;
+  localparam FIELD_CACQ = 5;
+  localparam FIELD_RING = 6;
+
+  wire [NUM_FIELDS-1:0] field_select;
+
+  assign field_select[FIELD_CFG]   = is_cfg;
+  assign field_select[FIELD_STEP]  = is_step;
+  assign field_select[FIELD_TLOOP] = is_tloop;
+  assign field_select[FIELD_TPULL] = is_tpull;
+  assign field_select[FIELD_CLOOP] = is_cloop;
+  assign field_select[FIELD_CACQ]  = is_cacq;
+  assign field_select[FIELD_RING]  = is_ring;
+
   genvar c;
+  genvar field;
   generate
     for (c = 0; c < NUM_CARRIERS; c = c + 1) begin : g_shadow
-      wire                   shadow_write;
-      wire                   shadow_clk;
-      reg  [31:0]            cfg_q;
-      reg  [31:0]            step_q;
-      reg  [31:0]            tloop_q;
-      reg  [PZL_TPULL_W-1:0] tpull_q;
-      reg  [31:0]            cloop_q;
-      reg  [31:0]            cacq_q;
-      reg  [PZL_RING_W-1:0]  ring_q;
+      wire                      carrier_selected;
+      wire [NUM_FIELDS-1:0]     field_clk;
+      reg  [31:0]               cfg_q;
+      reg  [31:0]               step_q;
+      reg  [31:0]               tloop_q;
+      reg  [PZL_TPULL_W-1:0]    tpull_q;
+      reg  [31:0]               cloop_q;
+      reg  [31:0]               cacq_q;
+      reg  [PZL_RING_W-1:0]     ring_q;
       reg  [PZL_CTX_APSK_W-1:0] apsk_q;
 
-      assign shadow_write = carrier_write && is_shadow && (carrier_slot == c);
+      assign carrier_selected = carrier_write && (carrier_slot == c);
 
       // open while rst_n is low, since a simulator resets a gated row only on an edge
-      pzl_clock_gate u_shadow_gate (
-          .clk        (clk),
-          .enable     (shadow_write || !rst_n),
-          .test_enable(1'b0),
-          .gated_clk  (shadow_clk)
-      );
+      for (field = 0; field < NUM_FIELDS; field = field + 1) begin : g_field_gate
+        pzl_clock_gate u_gate (
+            .clk        (clk),
+            .enable     ((carrier_selected && field_select[field]) || !rst_n),
+            .test_enable(1'b0),
+            .gated_clk  (field_clk[field])
+        );
+      end
 
-      always @(posedge shadow_clk or negedge rst_n) begin
+      always @(posedge field_clk[FIELD_CFG] or negedge rst_n) begin
         if (!rst_n) begin
-          cfg_q   <= PZL_CFG_RESET;
-          step_q  <= PZL_STEP_RESET;
-          tloop_q <= PZL_TLOOP_RESET;
-          tpull_q <= PZL_TPULL_RESET[PZL_TPULL_W-1:0];
-          cloop_q <= PZL_CLOOP_RESET;
-          cacq_q  <= PZL_CACQ_RESET;
-          ring_q  <= PZL_RING_RESET[PZL_RING_W-1:0];
-          apsk_q  <= PZL_CTX_APSK_RESET;
+          cfg_q <= PZL_CFG_RESET;
         end else begin
-          if (is_cfg) begin
-            cfg_q <= pwdata & PZL_CFG_MASK;
-          end
-          if (is_step) begin
-            step_q <= pwdata;
-          end
-          if (is_tloop) begin
-            tloop_q <= pwdata & PZL_GAIN_MASK;
-          end
-          if (is_tpull) begin
-            tpull_q <= pwdata[PZL_TPULL_W-1:0];
-          end
-          if (is_cloop) begin
-            cloop_q <= pwdata & PZL_GAIN_MASK;
-          end
-          if (is_cacq) begin
-            cacq_q <= pwdata & PZL_CACQ_MASK;
-          end
-          if (is_ring) begin
-            ring_q <= pwdata[PZL_RING_W-1:0];
-            apsk_q <= ctx_ring_apsk;
-          end
+          cfg_q <= pwdata & PZL_CFG_MASK;
+        end
+      end
+
+      always @(posedge field_clk[FIELD_STEP] or negedge rst_n) begin
+        if (!rst_n) begin
+          step_q <= PZL_STEP_RESET;
+        end else begin
+          step_q <= pwdata;
+        end
+      end
+
+      always @(posedge field_clk[FIELD_TLOOP] or negedge rst_n) begin
+        if (!rst_n) begin
+          tloop_q <= PZL_TLOOP_RESET;
+        end else begin
+          tloop_q <= pwdata & PZL_GAIN_MASK;
+        end
+      end
+
+      always @(posedge field_clk[FIELD_TPULL] or negedge rst_n) begin
+        if (!rst_n) begin
+          tpull_q <= PZL_TPULL_RESET[PZL_TPULL_W-1:0];
+        end else begin
+          tpull_q <= pwdata[PZL_TPULL_W-1:0];
+        end
+      end
+
+      always @(posedge field_clk[FIELD_CLOOP] or negedge rst_n) begin
+        if (!rst_n) begin
+          cloop_q <= PZL_CLOOP_RESET;
+        end else begin
+          cloop_q <= pwdata & PZL_GAIN_MASK;
+        end
+      end
+
+      always @(posedge field_clk[FIELD_CACQ] or negedge rst_n) begin
+        if (!rst_n) begin
+          cacq_q <= PZL_CACQ_RESET;
+        end else begin
+          cacq_q <= pwdata & PZL_CACQ_MASK;
+        end
+      end
+
+      always @(posedge field_clk[FIELD_RING] or negedge rst_n) begin
+        if (!rst_n) begin
+          ring_q <= PZL_RING_RESET[PZL_RING_W-1:0];
+          apsk_q <= PZL_CTX_APSK_RESET;
+        end else begin
+          ring_q <= pwdata[PZL_RING_W-1:0];
+          apsk_q <= ctx_ring_apsk;
         end
       end
 
