@@ -61,19 +61,51 @@ module pzl_ctx_egress #(
     end
   end
 
-  // per-carrier fifo state
+  // per-carrier fifo state read in parallel or by the arbiter's grant
   wire [PZL_CTX_COUNT_W*NUM_CARRIERS-1:0] count_flat;
-  wire [PZL_FIFO_AW*NUM_CARRIERS-1:0]     write_pointer_flat;
   wire [PZL_FIFO_AW*NUM_CARRIERS-1:0]     read_pointer_flat;
-  wire [PZL_SEQ_W*NUM_CARRIERS-1:0]       sequence_flat;
-  wire [NUM_CARRIERS-1:0]                 drop_flag;
   wire [NUM_CARRIERS-1:0]                 fifo_request;
   wire [NUM_CARRIERS-1:0]                 grant;
   wire [SLOT_W-1:0]                       grant_index;
 
+  // write word of each carrier, read as the symbol arrives and written back at the fifo write
+  localparam WORD_W = 1 + PZL_SEQ_W + PZL_FIFO_AW;
+
+  reg  [NUM_CARRIERS-1:0]    word_valid_q;
+  wire [WORD_W-1:0]          word_stored_s0;
+  wire [WORD_W-1:0]          word_s0;
+  wire [WORD_W-1:0]          word_next_s0;
+  wire                       drop_flag_s0;
+  wire [PZL_SEQ_W-1:0]       sequence_s0;
+  wire [PZL_FIFO_AW-1:0]     write_pointer_s0;
+
+  pzl_ram_1r1w #(
+      .WIDTH(WORD_W),
+      .DEPTH(NUM_CARRIERS)
+  ) u_write_word (
+      .clk    (clk),
+      .rd_en  (dmp_valid),
+      .rd_addr(dmp_slot),
+      .rd_data(word_stored_s0),
+      .wr_en  (valid_s0),
+      .wr_addr(slot_s0),
+      .wr_data(word_next_s0)
+  );
+
+  // a carrier whose word was never written starts at sequence 0, pointer 0, no drop
+  assign word_s0 = word_valid_q[slot_s0] ? word_stored_s0 : {WORD_W{1'b0}};
+  assign {drop_flag_s0, sequence_s0, write_pointer_s0} = word_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_valid_q <= {NUM_CARRIERS{1'b0}};
+    end else if (valid_s0) begin
+      word_valid_q[slot_s0] <= 1'b1;
+    end
+  end
+
   // write stage
   wire [PZL_CTX_COUNT_W-1:0] write_count_s0;
-  wire [PZL_SEQ_W-1:0]       sequence_s0;
   wire                       full_s0;
   wire                       store_s0;
   wire                       drop_s0;
@@ -81,12 +113,13 @@ module pzl_ctx_egress #(
   wire [PZL_FIFO_W-1:0]      write_data_s0;
 
   assign write_count_s0   = count_flat[PZL_CTX_COUNT_W*slot_s0 +: PZL_CTX_COUNT_W];
-  assign sequence_s0      = sequence_flat[PZL_SEQ_W*slot_s0 +: PZL_SEQ_W];
   assign full_s0          = write_count_s0 == COUNT_FULL;
   assign store_s0         = valid_s0 && !full_s0;
   assign drop_s0          = valid_s0 && full_s0;
-  assign write_address_s0 = {slot_s0, write_pointer_flat[PZL_FIFO_AW*slot_s0 +: PZL_FIFO_AW]};
-  assign write_data_s0    = {drop_flag[slot_s0], sequence_s0, token_s0};
+  assign write_address_s0 = {slot_s0, write_pointer_s0};
+  assign write_data_s0    = {drop_flag_s0, sequence_s0, token_s0};
+  assign word_next_s0     = {full_s0, sequence_s0 + 1'b1,
+                             store_s0 ? write_pointer_s0 + 1'b1 : write_pointer_s0};
 
   always @(*) begin
     ctx_drop_valid         = drop_s0;
@@ -133,7 +166,7 @@ module pzl_ctx_egress #(
       .wr_data(write_data_s0)
   );
 
-  // pointer, count, sequence and drop flag updates
+  // count and read pointer updates
   genvar c;
   generate
     for (c = 0; c < NUM_CARRIERS; c = c + 1) begin : g_fifo
@@ -141,10 +174,7 @@ module pzl_ctx_egress #(
       wire                       store_this;
       wire                       read_this;
       reg  [PZL_CTX_COUNT_W-1:0] count_q;
-      reg  [PZL_FIFO_AW-1:0]     write_pointer_q;
       reg  [PZL_FIFO_AW-1:0]     read_pointer_q;
-      reg  [PZL_SEQ_W-1:0]       sequence_q;
-      reg                        drop_flag_q;
 
       assign write_this = valid_s0 && (slot_s0 == c);
       assign store_this = write_this && !full_s0;
@@ -153,25 +183,15 @@ module pzl_ctx_egress #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           count_q         <= {PZL_CTX_COUNT_W{1'b0}};
-          write_pointer_q <= {PZL_FIFO_AW{1'b0}};
           read_pointer_q  <= {PZL_FIFO_AW{1'b0}};
-          sequence_q      <= {PZL_SEQ_W{1'b0}};
-          drop_flag_q     <= 1'b0;
         end else begin
           if (store_this && !read_this) begin
             count_q <= count_q + 1'b1;
           end else if (read_this && !store_this) begin
             count_q <= count_q - 1'b1;
           end
-          if (store_this) begin
-            write_pointer_q <= write_pointer_q + 1'b1;
-          end
           if (read_this) begin
             read_pointer_q <= read_pointer_q + 1'b1;
-          end
-          if (write_this) begin
-            sequence_q  <= sequence_q + 1'b1;
-            drop_flag_q <= full_s0;
           end
         end
       end
@@ -179,10 +199,7 @@ module pzl_ctx_egress #(
       assign fifo_request[c] = count_q != {PZL_CTX_COUNT_W{1'b0}};
 
       assign count_flat[PZL_CTX_COUNT_W*c +: PZL_CTX_COUNT_W] = count_q;
-      assign write_pointer_flat[PZL_FIFO_AW*c +: PZL_FIFO_AW] = write_pointer_q;
       assign read_pointer_flat[PZL_FIFO_AW*c +: PZL_FIFO_AW]  = read_pointer_q;
-      assign sequence_flat[PZL_SEQ_W*c +: PZL_SEQ_W]          = sequence_q;
-      assign drop_flag[c]                                     = drop_flag_q;
     end
   endgenerate
 

@@ -40,7 +40,11 @@ module pzl_ctx_checker #(
     input logic                                          read_issue,
     input logic [$clog2(NUM_CARRIERS)-1:0]               read_slot,
     input logic [$clog2(NUM_CARRIERS)+3:0]               read_address,
-    input logic [5*NUM_CARRIERS-1:0]                     fifo_count
+    input logic [5*NUM_CARRIERS-1:0]                     fifo_count,
+    input logic                                          word_rd_en,
+    input logic [$clog2(NUM_CARRIERS)-1:0]               word_rd_addr,
+    input logic                                          word_wr_en,
+    input logic [$clog2(NUM_CARRIERS)-1:0]               word_wr_addr
 );
 
   `include "pzl_defs.vh"
@@ -132,6 +136,28 @@ module pzl_ctx_checker #(
       dropped_model[write_slot]  <= !write_store;
     end
   end
+
+  // write word read-modify-write, the write lands before the carrier's next read
+  logic [NUM_CARRIERS-1:0] word_write_owed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_write_owed <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CARRIERS; c++) begin
+        if (word_rd_en && 32'(word_rd_addr) == c) begin
+          word_write_owed[c] <= 1'b1;
+        end else if (word_wr_en && 32'(word_wr_addr) == c) begin
+          word_write_owed[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_word_rmw_spacing: assert property (@(posedge clk) disable iff (!rst_n)
+      word_rd_en |-> !word_write_owed[word_rd_addr]);
+  a_word_write_read: assert property (@(posedge clk) disable iff (!rst_n)
+      word_wr_en |-> word_write_owed[word_wr_addr]);
 
   a_sequence_step: assert property (@(posedge clk) disable iff (!rst_n)
       write_valid |-> write_data[PZL_BEAT_SEQ_LSB +: PZL_SEQ_W] == sequence_model[write_slot]);
@@ -276,5 +302,9 @@ bind pzl_ctx pzl_ctx_checker #(
     .read_issue       (u_egress.issue),
     .read_slot        (u_egress.grant_index),
     .read_address     (u_egress.read_address),
-    .fifo_count       (u_egress.count_flat)
+    .fifo_count       (u_egress.count_flat),
+    .word_rd_en       (u_egress.u_write_word.rd_en),
+    .word_rd_addr     (u_egress.u_write_word.rd_addr),
+    .word_wr_en       (u_egress.u_write_word.wr_en),
+    .word_wr_addr     (u_egress.u_write_word.wr_addr)
 );
