@@ -14,6 +14,14 @@ The block is split into ``pzl_ctx_apb`` (decode, registers, read mux),
 (counters and interrupt), ``pzl_ctx_egress`` (sequence numbers, FIFOs,
 output) and ``pzl_ctx_ring`` (ring-ratio unit).
 
+The shadows of every carrier are flop rows in ``pzl_ctx_apb``, because every
+unit reads them at its apply point and APB reads them back. Each field of
+each carrier (``CFG``, ``STEP``, ``TLOOP``, ``TPULL``, ``CLOOP``, ``CACQ``,
+and ``RING`` with its derived ``ctx_shadow_apsk`` word) has its own clock
+gate, opened by a write to that field and while ``rst_n`` is low, so no bit
+needs a hold multiplexer. The statistics counters stay in flops in
+``pzl_ctx_stats`` because APB reads them back.
+
 APB
 ~~~
 
@@ -287,6 +295,19 @@ and nothing else, so a disable and enable keep them.
 The 16 entries of carrier ``c`` are words ``16 c`` to ``16 c + 15`` of one
 ``pzl_ram_1r1w`` of ``16 N`` words by 49 bits, addressed by the carrier's
 write and read pointers.
+
+The sequence number, the write pointer and the drop flag of a carrier are
+written only by its symbols, so they form one 21-bit write word per carrier
+in a second ``pzl_ram_1r1w`` (``u_write_word``, drop flag in bit 20, sequence
+number in ``[19:4]``, write pointer in ``[3:0]``). The word is read in the
+cycle ``d`` of ``dmp_valid`` with ``dmp_slot``, used in ``d + 1`` and written
+back at the end of ``d + 1`` for every symbol, stored or dropped. A carrier's
+symbols are at least ``2 N`` cycles apart, so no bypass is needed. A flop per
+carrier, cleared by reset and set by the first write, marks the word valid.
+While it is clear the word reads as zero, which is the reset state above.
+The count and the read pointer stay in flops, because the arbiter reads
+every count in parallel and the read pointer is read in the cycle of the
+grant.
 
 Egress
 ~~~~~~

@@ -3,10 +3,64 @@ pzl_ingress
 
 The ingress keeps the slot counter, decides for every cycle which carrier the
 slot belongs to and whether it yields a token, and scales the sample of every
-token by the carrier's AGC gain. All per-carrier state is held in flops. The
-active enable is read in the cycle ``s`` in which the sample is accepted, and
-the started flag, count, armed target and gain are read in cycle ``s + 1``.
-The token is presented to the matched filter in cycle ``s + 4``.
+token by the carrier's AGC gain. The token is presented to the matched filter
+in cycle ``s + 4``.
+
+Per-carrier storage
+~~~~~~~~~~~~~~~~~~~
+
+The sample count and the armed target are held in two arrays behind
+``pzl_ram_1r1w``, split by writer. The other fields stay in flops for the
+reasons given in the table. Both arrays are read in the arrival cycle ``s``
+with the slot the ingress has adopted in that cycle, not with a predicted
+slot, because the slot of the next cycle is not known across a resync or
+before the first alignment. Read data is used in cycle ``s + 1``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 16 52
+
+   * - Field
+     - Bits
+     - Storage
+     - Write and read
+   * - Sample count
+     - 8
+     - array ``u_count``
+     - Read in cycle ``s`` for an enabled carrier, written by the token at the
+       end of cycle ``s + 2``
+   * - Armed target
+     - 8
+     - array ``u_target``
+     - Written by ``itp_mark_*`` at the end of the mark's cycle, read in
+       cycle ``s`` for an enabled carrier
+   * - Started flag
+     - 1
+     - flop
+     - Valid bit of the count. While clear the count reads as 0
+   * - Armed flag
+     - 1
+     - flop
+     - Valid bit of the target. While clear no target matches
+   * - Active enable
+     - 1
+     - flop
+     - Read in parallel by ``pzl_ctx`` (``ing_active_enable``)
+   * - AGC gain
+     - 16
+     - flop
+     - Read back over APB (``ing_agc_gain``). Read in cycle ``s + 1`` and
+       written at the end of cycle ``s + 7``
+
+Tokens of one carrier are at least ``N`` cycles apart, also across a resync,
+which stops the slot counter for ``N`` cycles. The count is therefore written
+back ``N - 2`` cycles or more before the carrier's next read, and needs no
+bypass. A mark can arrive in the very cycle in which its carrier's target is
+read, and the array cannot return a word written in the read's own cycle. In
+that cycle the target read is suppressed, which also keeps the array free of
+a same-row read and write, and the mark's target is taken from a register
+in cycle ``s + 1`` instead. The array contents before the first write never
+reach an output, because the started and armed flags are reset.
 
 Slot handling
 ~~~~~~~~~~~~~
@@ -189,13 +243,15 @@ Pipeline
    * - Cycle
      - Work
    * - ``s``
-     - Slot decision, active enable read, input register
+     - Slot decision, active enable read, count and target reads issued,
+       input register
    * - ``s + 1``
-     - State read, classification, count and apply decision, gain select
+     - Count and target from the arrays, started, armed and gain from flops,
+       classification, count and apply decision, gain select
    * - ``s + 2``
      - Events on ``ing_gap_*``, ``ing_slot_error`` and ``ing_applied_*``,
-       multiply with the rounding term. Enable, started flag, count and
-       armed flag written at the end of the cycle
+       multiply with the rounding term. Enable, started flag, armed flag and
+       the count array written at the end of the cycle
    * - ``s + 3``
      - Shift by ``20 - E`` and saturation
    * - ``s + 4``
