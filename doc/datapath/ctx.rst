@@ -22,6 +22,11 @@ gate, opened by a write to that field and while ``rst_n`` is low, so no bit
 needs a hold multiplexer. The statistics counters stay in flops in
 ``pzl_ctx_stats`` because APB reads them back.
 
+The large build of ``pzl_ctx`` is above the 40,000-cell layout limit, so it
+is laid out as two blocks: ``pzl_ctx_apb`` with the shadows and the read
+multiplexer, and the rest of ``pzl_ctx`` (commit, statistics, egress and
+ring-ratio unit).
+
 APB
 ~~~
 
