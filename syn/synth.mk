@@ -31,3 +31,31 @@ MUTANT_JOBS ?= 1
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --tests "$(MUTANT_TESTS)" $(MUTANT_IDS)
+
+# layout, one block at a time from the same config and constraints
+PNR_CARRIERS ?= 32
+PNR_BLOCKS ?= pzl_ingress
+PNR_CORES ?= $(shell n=$$(nproc); if [ $$n -gt 4 ]; then echo 4; else echo $$n; fi)
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_BLOCKS))
+
+pnr: $(addprefix pnr-,$(PNR_BLOCKS))
+
+$(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
+	syn/pnr.sh $* $(PNR_CARRIERS) $(PNR_CORES)
+
+# gate-level reset check in Icarus on a synthesized netlist, from unknown state
+GL_CARRIERS ?= 32
+GL_NETLIST ?= build/syn/results/asap7/pzl_demod/pzl_demod_n$(GL_CARRIERS)/1_2_yosys.v
+GL_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+.PHONY: gl-reset
+
+gl-reset:
+	@test -f $(GL_NETLIST) || { echo "gl-reset: no netlist $(GL_NETLIST), run make synth first"; exit 1; }
+	@mkdir -p build/gl
+	iverilog -g2012 -o build/gl/reset_n$(GL_CARRIERS).vvp -Ppzl_gl_reset_tb.NUM_CARRIERS=$(GL_CARRIERS) \
+	  -s pzl_gl_reset_tb dv/gl/pzl_gl_reset_tb.v $(GL_NETLIST) $(GL_CELLS) $(TECH_FILES)
+	vvp -n build/gl/reset_n$(GL_CARRIERS).vvp | tee build/gl/reset_n$(GL_CARRIERS).log
+	@grep -q "GL RESET PASSED" build/gl/reset_n$(GL_CARRIERS).log

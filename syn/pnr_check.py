@@ -1,0 +1,92 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+
+def read(path):
+    path = Path(path)
+    return path.read_text(errors="replace") if path.is_file() else None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--reports", required=True)
+    parser.add_argument("--logs", required=True)
+    parser.add_argument("--results", required=True)
+    parser.add_argument("--corners", default="WC BC")
+    args = parser.parse_args()
+
+    out = Path(args.out)
+    failures = []
+    result = {}
+
+    steps = dict(line.split() for line in (read(out / "steps.txt") or "").splitlines() if line.strip())
+    for step in ("flow", "corners"):
+        if steps.get(step) != "0":
+            failures.append(f"step {step} exited {steps.get(step, 'without a status')}")
+
+    if read(Path(args.results) / "6_final.odb") is None and not (Path(args.results) / "6_final.odb").exists():
+        failures.append("no 6_final.odb")
+
+    # every net routed: detailed route stops with an error on unrouted nets,
+    # and global route reports overflow
+    route_log = read(Path(args.logs) / "5_2_route.log")
+    if route_log is None:
+        failures.append("no detailed route log")
+    else:
+        if "unrouted nets" in route_log.lower():
+            failures.append("unrouted nets")
+        drc = re.findall(r"Number of violations\s*=\s*(\d+)", route_log)
+        if not drc:
+            failures.append("detailed route log has no violation count")
+        else:
+            result["drc_violations"] = int(drc[-1])
+            if int(drc[-1]) != 0:
+                failures.append(f"{drc[-1]} router DRC violations")
+
+    corners = read(out / "corners.txt")
+    if corners is None:
+        failures.append("no corner slack report")
+    else:
+        values = {}
+        for line in corners.splitlines():
+            fields = line.split()
+            if len(fields) == 2 and fields[0] == "parasitics":
+                result["parasitics"] = fields[1]
+            elif len(fields) == 3:
+                values[(fields[0], fields[1])] = fields[2]
+        for corner in args.corners.split():
+            for check in ("setup", "hold"):
+                value = values.get((corner, check))
+                if value is None or value == "none":
+                    failures.append(f"no {check} slack at {corner}")
+                    continue
+                result[f"{corner}_{check}_slack"] = float(value)
+                if float(value) < 0:
+                    failures.append(f"{check} slack {value} ps at {corner}")
+
+    report = read(Path(args.logs) / "6_report.json") or read(Path(args.logs) / "6_report.log")
+    if report is not None:
+        match = re.search(r'"finish__design__instance__count"\s*:\s*(\d+)', report)
+        if match:
+            result["instances"] = int(match.group(1))
+
+    result["failures"] = failures
+    (out / "result.json").write_text(json.dumps(result, indent=2) + "\n")
+    for key, value in result.items():
+        if key != "failures":
+            print(f"{out.name}: {key} {value}")
+    for failure in failures:
+        print(f"{out.name}: FAIL {failure}")
+    if failures:
+        return 1
+    print(f"{out.name}: layout passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
