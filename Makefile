@@ -121,7 +121,7 @@ test:
 	@mkdir -p $(BUILD_DIR)
 	@if [ -n "$(strip $(TEST_PREREQS))" ]; then \
 	  echo "test: building $(strip $(TEST_PREREQS))"; \
-	  if ! $(MAKE) --no-print-directory $(TEST_PREREQS) > $(BUILD_DIR)/test_prereqs.log 2>&1; then \
+	  if ! $(MAKE) --no-print-directory -j$(JOBS) $(TEST_PREREQS) > $(BUILD_DIR)/test_prereqs.log 2>&1; then \
 	    tail -n 40 $(BUILD_DIR)/test_prereqs.log; \
 	    $(TEST_RUNNER) --not-run "prerequisite build failed, see $(BUILD_DIR)/test_prereqs.log"; \
 	    exit 1; \

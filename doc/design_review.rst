@@ -164,3 +164,78 @@ case, and says so where that test does not exist yet.
        starts. ``tb-resync_idle`` commits to a running carrier during a
        resync with the source idle and requires pending to clear within
        ``DRAIN`` + 64 cycles.
+
+Per-carrier storage
+-------------------
+
+The move of per-carrier state from flop arrays into ``pzl_ram_1r1w`` arrays
+read one cycle ahead was reviewed in the same way before it was built. The
+cases below were fixed in the plan of that change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-13
+     - Large build, every carrier enabled. The interpolator writes its
+       context word every cycle, so a correction returning from the detector
+       finds the only write port busy and is delayed or lost, which breaks
+       ``L_T`` and isolation.
+     - High
+     - Arrays are split by writer. The correction queue is its own array,
+       written only by the correction return and read only by the
+       interpolator. Its entries are validated by their target counts, and
+       a first token empties the queue by moving the head pointer.
+     - ``tb-ratio_edges`` and ``tb-random_mixed`` on both builds, with the
+       ``L_T`` assertion on. ``tb-resync`` and ``tb-resync_idle`` with
+       corrections in flight. ``unit-interp`` exercises the queue bypass.
+   * - DR-14
+     - A word written later than the token that first reads it (the
+       demapper's held scale, the detector's stored normalized sample) reads
+       power-up contents after an enable, so outputs depend on the initial
+       state of the array.
+     - High
+     - A per-carrier valid bit in flops for each such array, cleared by reset
+       (and by ``first`` where :doc:`datapath` says so) and set by the first
+       write. While it is clear the word reads as zero, the model's initial
+       value.
+     - ``tb-rand_init`` (random initial state, both builds),
+       ``tb-all_zero``, ``tb-disable_reenable`` and ``unit-demap``, against
+       the model.
+   * - DR-15
+     - With synchronous-read arrays read one cycle ahead, the next token's
+       read can meet a same-row write, which is undefined for the tiles. At
+       ``N`` = 8 the carrier loop's 15-cycle budget collides on symbols two
+       samples apart.
+     - Medium
+     - Write-back within ``N - 2`` cycles for sample-rate state and
+       ``2N - 2`` for symbol-rate state, or a bypass. The carrier loop writes
+       back 14 cycles after its token. The tile models and the RAM checker
+       assert against a same-row read and write in one cycle.
+     - The tile and RAM assertions and one write-back spacing assertion per
+       array in the unit checkers, on in every top-level test.
+       ``tb-ratio_edges`` on the small build has symbols two samples apart.
+   * - DR-16
+     - A resync adopts a ``tuser`` other than the predicted slot, so a read
+       issued one cycle early with the predicted slot gives the first sample
+       another carrier's state.
+     - Medium
+     - The ingress registers the input once and reads its arrays in the
+       arrival cycle with the slot it has adopted.
+     - ``tb-resync`` slips the stream by three slots and resyncs, and
+       ``tb-reset_mid`` starts after reset, both against the model.
+   * - DR-17
+     - A carrier runs on set 2 and its shadow selects set 5 without a
+       commit. If the active set lived only inside an array, a write to set 2
+       would pass the check and the running filter would use a half-written
+       set.
+     - Medium
+     - Each carrier's active set stays in a flop row, and a write is refused
+       when the active or the shadow set of an enabled or draining carrier
+       selects it.
+     - ``tb-shadow_set`` and ``unit-ctx``.

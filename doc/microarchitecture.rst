@@ -33,7 +33,8 @@ Units
    * - ``pzl_mf``, ``pzl_mf_rail``
      - 41-tap folded RRC per rail, coefficient table, set select per
        carrier
-     - 40-sample history per rail in ``pzl_ram_1r1w``, active set
+     - One 960-bit history word per carrier in ``pzl_ram_1r1w``, shared by
+       both rails, active set
    * - ``pzl_interp``
      - Timing NCO, correction queue, cubic Farrow, strobe tagging, commit
        mark
@@ -112,8 +113,8 @@ The detector returns each correction with ``target = scnt + L_T`` where
 interpolator input to the correction queue write must be at most 47 cycles
 (``6 * 8 - 1``). The interpolator keeps up to ``PZL_CORR_QUEUE`` = 4
 corrections per carrier and applies each at the NCO update of the sample
-whose count equals its target. The carrier loop closes within ``2N - 1`` = 15
-cycles at ``N = 8``.
+whose count equals its target. The carrier loop reads its context word one cycle ahead of its token and
+writes it back 14 cycles after it, within ``2N - 2`` at ``N`` = 8.
 
 The budget is split as follows: at most 12 cycles from ``mf_valid`` to
 ``itp_valid``, at most 32 cycles from ``itp_valid`` of an on-time

@@ -133,125 +133,192 @@ separately on the elaborated RTL.
 Results
 -------
 
-The table lists the large build at the slow corner. Slack is the worst setup
-slack of any path, register slack that of paths between flops, and depth the
-number of cells on the worst path.
+The tables below list the slow corner. Slack is the worst setup slack of
+any path. Every figure was measured with ``make synth-<module>`` at the
+stated ``SYN_CARRIERS``, on the module's RTL after per-carrier state moved
+into ``pzl_ram_1r1w`` arrays, except where a note says otherwise. No path
+fails at either size.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 9 8 8 9 7 45
+   :widths: 18 12 10 7 7 9 37
 
    * - Module
-     - Cells
-     - Flops
+     - Cells (32)
+     - Flops (32)
+     - Tiles
+     - Gates
      - Slack (ps)
-     - Register slack (ps)
-     - Depth
-     - Worst path
-   * - ``pzl_demod``
-     - 561,538
-     - 76,768
-     - 517
-     - 517
-     - 39
-     - ``u_cpr.u_detect.prev_q_pipe`` to ``u_cpr.u_detect.fd_backward_s12``
+     - Cells (8), slack (ps)
    * - ``pzl_ingress``
-     - 11,445
-     - 1,582
-     - 1,245
-     - 1,245
-     - 24
-     - ``ing_gain_s2`` to ``ing_product_q_s3``
+     - 10,102
+     - 1,598
+     - 0
+     - 66
+     - 1,203
+     - 5,810, 1,245
    * - ``pzl_mf_rail``
-     - 37,906
-     - 2,112
-     - 550
-     - 903
-     - 30
-     - ``mf_coef_s3`` to ``g_sum1.g_add.right``
-   * - ``pzl_mf``
-     - 97,175
-     - 7,487
-     - 852
-     - 921
+     - 34,494
+     - 2,102
+     - 0
      - 12
-     - ``ctx_coef_rd_set`` to ``mf_coef_rd_data``
+     - 669
+     - 34,494, 669
+   * - ``pzl_mf``
+     - 82,165
+     - 7,489
+     - 21
+     - 195
+     - 849
+     - 81,326, 840
    * - ``pzl_interp``
-     - 84,766
-     - 13,304
-     - 789
-     - 923
-     - 15
-     - ``mf_slot`` to ``itp_mark_valid``
+     - 26,480
+     - 3,450
+     - 5
+     - 40
+     - 874
+     - 29,926, 878
    * - ``pzl_ted``
-     - 94,781
-     - 15,106
-     - 779
-     - 779
-     - 33
-     - ``u_lock.sp_s7`` to ``u_lock.off_prod_s8``
+     - 86,722
+     - 14,020
+     - 0
+     - 197
+     - 718
+     - not run
    * - ``pzl_cpr``
-     - 66,433
-     - 11,106
-     - 741
-     - 741
-     - 31
-     - ``u_loop.freq_next_s14`` to ``u_loop.g_row.phase_row``
-   * - ``pzl_demap``
-     - 124,740
-     - 18,391
-     - 586
-     - 671
+     - 52,350
+     - 7,287
+     - 4
      - 34
-     - ``ctx_shadow_cfg`` to ``scale_product_d1``
+     - 907
+     - 44,195, 812
+   * - ``pzl_demap``
+     - 113,574
+     - 16,971
+     - 0
+     - 195
+     - 665
+     - 93,737, 592
    * - ``pzl_ctx``
-     - 61,575
-     - 9,831
-     - 628
-     - 991
-     - 26
-     - ``ing_gap_slot`` to ``u_stats.g_counter.gaps_q``
+     - 53,010
+     - 9,884
+     - 4
+     - 265
+     - 652
+     - 19,826, 793
+   * - ``pzl_ctx_apb``
+     - 31,068
+     - 6,387
+     - 0
+     - 224
+     - 871
+     - 8,240, not recorded
+   * - ``pzl_ctx_egress``
+     - 6,075
+     - 1,257
+     - 4
+     - 41
+     - 1,124
+     - 2,114, not recorded
 
-Every RAM above 4,096 bits is built from tiles. In the top these are the two
-matched filter histories (11 ``fakeregfile_32x46`` each) and the output FIFO
-(4 ``fakeregfile_128x64``). Every ``pzl_clock_gate`` maps to one
-``ICGx1_ASAP7_75t_R``. No latch, loop or initial value is found. The only
-read-only arrays are the two 1024 x 15 sine tables of ``pzl_cpr`` and a
-256 x 17 table in ``pzl_ted``, which become logic.
+The ``pzl_ted`` figures are from its RTL one commit before the final one,
+which makes the active rows load from their own carrier's shadow and was not
+synthesized again. The small build of ``pzl_ted`` was not synthesized.
 
-No path fails before placement. The closest ones are a 32-way select of a
-shadow field followed by a multiply in one stage (``pzl_demap``, from
-``ctx_shadow_cfg`` to ``scale_product_d1``) and the frequency detector
-product of ``pzl_cpr`` (``prev_q_pipe`` to ``fd_backward_s12``, 39 cells),
-which will lose part of their margin to wires and skew in layout.
+The whole large build came to 515,709 cells and 76,845 flops with 26 tiles
+and 432 clock gates, and +489 ps of slack, before the storage change
+(``make synth-pzl_demod``, with every stage clock gate in place). The
+matched filter history, the interpolator's correction queue and context
+word, the carrier loop's context word and the output FIFO are now tiles.
+
+What remains in each unit is mostly datapath and pipeline.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Unit
+     - Remaining cells at 32 carriers
+   * - ``pzl_interp``
+     - Two Farrow rails of about 8,800 generic cells each, the active step
+       rows with their read multiplexer, the NCO and the queue
+   * - ``pzl_ted``
+     - Lock array (2,607 flop bits), stored normalized sample, mid sample
+       and integrator arrays (about 1,000 bits each), the CORDIC (1,530
+       flops), the reciprocal normalizer, the lock pipeline, the
+       normalizer side pipe and the mu = 1 delay. About 13,800 buffers and
+       inverters
+   * - ``pzl_cpr``
+     - Two sine tables (about 3,600), four derotation products, the active
+       copy (1,568 flop bits), the detector products and lock metric (about
+       16,000 generic cells in ``pzl_cpr_detect``) and the loop
+   * - ``pzl_demap``
+     - ``pzl_demap_metric`` (about 45,900 generic cells, 25 multipliers),
+       the LLR and scale products with the active copy (about 27,300), the
+       estimator with ``pzl_sqrt`` and ``pzl_recip`` (about 22,700) and the
+       averages with their array (about 15,700)
+   * - ``pzl_ctx``
+     - ``pzl_ctx_apb`` with about 6,400 shadow flops and the APB read
+       multiplexer (31,068), and commit, statistics, ring-ratio unit and
+       egress (about 21,900 by difference)
 
 Layout size
 -----------
 
-Only ``pzl_ingress`` and ``pzl_mf_rail`` fit a 40,000-cell layout run.
-``pzl_mf`` without its rails has 21,363 cells and fits as well. The other
-units exceed the limit, and most of their area is per-carrier state kept in
-flops together with the 32-way read multiplexers of that state.
+``pzl_ingress``, ``pzl_mf_rail``, ``pzl_mf`` without its rails (about
+13,200 cells), ``pzl_interp`` and ``pzl_ctx_egress`` fit a 40,000-cell
+layout run. ``pzl_ted``, ``pzl_cpr``, ``pzl_demap`` and ``pzl_ctx`` are still
+over the limit at 32 carriers, and ``pzl_ted``, ``pzl_cpr`` and
+``pzl_demap`` also at 8. Their arrays are now mostly flop rows below the
+4,096-bit tile threshold, and most of their cells are arithmetic and
+pipeline registers, so they must be laid out as named sub-blocks.
+
+Each unit's active configuration stays in flop rows with a slot read
+multiplexer (``pzl_interp`` 1,056 bits, ``pzl_ted`` about 1,600,
+``pzl_cpr`` 1,568, ``pzl_demap`` 1,600). A direct apply loads any set of
+carriers in one cycle and the shadows may be written again in the next
+cycle, so a one-write-port array cannot hold the active copy. Moving it needs
+``pzl_ctx`` to issue one direct apply per cycle or to hold the shadows
+longer, which changes the pending timing seen over APB.
+
+Candidate sub-blocks synthesized alone with ``syn/run.sh <module> 32 2``
+(the script behind ``make synth-<module>``) at 32 carriers gave
+``pzl_ctx_apb`` 31,068 cells (+871 ps), ``pzl_ted_lock`` 20,757 (+572 ps),
+``pzl_cpr_detect`` 16,729 (+617 ps) and ``pzl_demap_metric`` 46,455
+(+447 ps, over the limit).
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 12 72
+   :widths: 22 78
 
    * - Unit
-     - Cells
-     - Largest state in flops (bits)
-   * - ``pzl_interp``
-     - 84,766
-     - ``queue_value`` 4,096, ``hist_i`` 1,536, ``hist_q`` 1,536, ``active_step`` 1,024
+     - Proposed layout sub-blocks
    * - ``pzl_ted``
-     - 94,781
-     - ``u_lock.u_lock_ram`` 2,528, ``norm_data`` 1,955, ``u_mid_ram`` 1,024, ``u_prev_ram`` 1,024
+     - ``pzl_cordic``, ``pzl_ted_norm_recip``, ``pzl_ted_lock`` and the rest
    * - ``pzl_cpr``
-     - 66,433
-     - ``u_loop.g_row.freq_row`` 1,024, ``u_loop.g_row.phase_row`` 1,024, ``gain_active`` 832, ``cacq_active`` 672
+     - ``pzl_cpr_detect`` and the rest
    * - ``pzl_demap``
-     - 124,740
-     - ``apsk_active`` 1,536, ``u_est.g_moment_row.m4_row`` 1,216, ``radii_pipe`` 1,152, ``u_est.g_moment_row.m2_row`` 800
+     - ``pzl_demap_metric`` split in two modules at its ring products, the
+       estimator with ``pzl_sqrt`` and ``pzl_recip``, the averages, and the
+       rest
    * - ``pzl_ctx``
-     - 61,575
-     - ``u_apb.g_shadow.apsk_q`` 1,536, ``u_apb.g_shadow.step_q`` 1,024, ``u_apb.g_shadow.cloop_q`` 832, ``u_apb.g_shadow.tloop_q`` 832
+     - ``pzl_ctx_apb`` and the rest
+
+Layout
+------
+
+``make pnr`` runs the stock flow to the end on each block in ``PNR_BLOCKS``
+(``make pnr-<module>`` for one) from ``syn/config.mk`` and
+``syn/constraints.sdc``, at ``PNR_CARRIERS`` = 32, with outputs in
+``build/pnr``. ``syn/pnr_corners.tcl`` then times the final database with
+its extracted parasitics at the ``WC`` and ``BC`` corners, and
+``syn/pnr_check.py`` fails the block unless every step ran, the router left
+no DRC violation and no unrouted net, and setup and hold slack are not
+negative at either corner.
+
+``make gl-reset`` runs the synthesized netlist in Icarus from unknown
+values with the platform's cell models and the project's tile models. It
+holds reset for eight cycles, checks that ``s_axis_tready``, ``pready``,
+``pslverr``, ``m_axis_tvalid`` and ``irq`` are known and low during reset
+and known after it, and reads ``ID`` with an access that waits from the
+first cycle after release.

@@ -1106,8 +1106,10 @@ run and rejected. At symbol 8,000 the timing error of three of the eight
 carriers was still 0.07 to 0.13 symbol, two carriers had slipped symbols
 during acquisition, and the 2.2 curve slipped 14 times with both loops.
 
-Under mu = -1 the hang-up disappears. On the stream of ``tgt-carrier-loss``
-from symbol 2,000, with only ``CFG.MU`` changed, the loss is
+Under mu = -1 the hang-up disappears. ``tgt-carrier-loss-mum1`` runs the
+stream of ``tgt-carrier-loss`` on the RTL with only ``CFG.MU`` changed to
+mu = -1 (scenario ``loss_8psk_mum1``) and applies the same checks. From
+symbol 2,000 the loss is
 0.093 +- 0.017 dB at 2.2 and 0.111 +- 0.018 dB at 4.0 samples per symbol
 without a slip. The carrier that hung up under mu = 1 reaches the true
 timing within 1,000 symbols, overshoots by at most 0.08 symbol in 500-symbol
@@ -1377,9 +1379,11 @@ a restriction of the proof.
    * - Input
      - Constraint
    * - ``dmp_*`` tokens
-     - Carrier 0 or 1, any cycle, any content. The specified spacing of
-       ``2N`` cycles is not assumed, so the FIFO sees up to one symbol per
-       cycle
+     - Carrier 0 or 1, any content, never two symbols of one carrier in
+       consecutive cycles. The specified spacing of ``2N`` cycles is not
+       assumed, so the FIFO sees up to one symbol per cycle. The write word
+       of the egress is read when a symbol arrives and written back in the
+       next cycle, so it needs the two cycles
    * - ``*_applied_*``, ``ing_gap_*``
      - Carrier 0 or 1
    * - Tokens and reports in the pending tasks

@@ -35,6 +35,10 @@ A zero interpolant gives ``n(0) = 0`` in every mode. The modified detectors
 the envelope is not constant [Gappmair, Cioni, Corazza and Koudelka,
 "Symbol-Timing Recovery with Modified Gardner Detectors"]. Mu = 1 is
 therefore recommended for 16-APSK, and it is the reset value of ``CFG.MU``.
+For PSK at small roll-off, mu = -1 should be programmed, because the
+self-noise of mu = 1 at roll-off 0.1 costs about 0.4 dB of 8-PSK
+implementation loss at 2.2 samples per symbol (:doc:`../verification`,
+implementation loss breakdown).
 
 Every value below is an integer. Interpolants are Q1.15, corrections are
 signed Q2.30 in input samples, so 1.0 is ``2^30``. ``floor`` rounds towards

@@ -322,8 +322,20 @@ module pzl_formal_ctx (
     end
   end
 
+  // the previous symbol token, for the spacing of one carrier's symbols
+  reg              last_valid;
+  reg [SLOT_W-1:0] last_slot;
+
+  always @(posedge clk) begin
+    last_valid <= dmp_valid;
+    last_slot  <= dmp_slot;
+  end
+
   // environment
   always @* begin
+    // symbols of one carrier are at least 2N cycles apart, and the unit's
+    // write word needs two, so only back-to-back symbols of a carrier are excluded
+    if (dmp_valid && last_valid) assume (dmp_slot != last_slot);
 `ifdef QUIET_BUS
     assume (!apb_request);
 `endif

@@ -223,8 +223,22 @@ module pzl_formal_iso (
   wire token_first = dmp_valid[0] && slot_first == SLOT_W'(shared);
   wire token_second = dmp_valid[1] && slot_second == SLOT_W'(shared);
 
+  // the previous symbol token of each copy, for the spacing of one carrier's symbols
+  reg [       COPIES-1:0] last_valid;
+  reg [SLOT_W*COPIES-1:0] last_slot;
+
+  always @(posedge clk) begin
+    last_valid <= dmp_valid;
+    last_slot  <= dmp_slot;
+  end
+
   always @* begin
     for (int k = 0; k < COPIES; k++) begin
+      // symbols of one carrier are at least 2N cycles apart, and the unit's
+      // write word needs two, so only back-to-back symbols of a carrier are excluded
+      if (dmp_valid[k] && last_valid[k]) begin
+        assume (dmp_slot[SLOT_W*k+:SLOT_W] != last_slot[SLOT_W*k+:SLOT_W]);
+      end
       if (dmp_valid[k]) assume (dmp_slot[SLOT_W*k+:SLOT_W] < SLOT_W'(LIVE));
       if (ing_gap_valid[k]) assume (ing_gap_slot[SLOT_W*k+:SLOT_W] < SLOT_W'(LIVE));
       for (int r = 0; r < NUM_REPORTS; r++) begin

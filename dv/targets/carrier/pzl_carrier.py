@@ -512,8 +512,8 @@ def esn0_at(points, target):
 
 
 def command_loss(runner, args):
-    name = "loss_8psk"
-    sidecar = runner.generate("loss_8psk", name)
+    name = args.case or "loss_8psk"
+    sidecar = runner.generate(name, name)
     _, beats = runner.simulate("carrier_stream", name)
     probe = runner.run_probe(name)
     runner.compare_beats(name, probe, beats)
@@ -573,6 +573,7 @@ def main():
     parser.add_argument("--probe", required=True)
     parser.add_argument("--seeds", default="1")
     parser.add_argument("--tag", default="run")
+    parser.add_argument("--case", help="scenario of the loss measurement, loss_8psk unless given")
     args = parser.parse_args()
     runner = Runner(args)
     globals()["command_" + args.command](runner, args)

@@ -7,7 +7,7 @@ CAR_PROBE := $(CAR_BUILD)/pzl_probe
 CAR_PY := $(TB_PYTHON) $(CAR_DIR)/pzl_carrier.py --build $(CAR_BUILD) --tb $(CAR_TB) --probe $(CAR_PROBE)
 CAR_DEPS := $(CAR_TB) $(CAR_PROBE) $(CAR_DIR)/pzl_carrier.py $(CAR_DIR)/pzl_truth.py dv/gen/pzl_gen.py
 
-.PHONY: tgt-carrier-build tgt-carrier-loss tgt-carrier-lock tgt-carrier-onset tgt-carrier-all \
+.PHONY: tgt-carrier-build tgt-carrier-loss tgt-carrier-loss-mum1 tgt-carrier-lock tgt-carrier-onset tgt-carrier-all \
   tgt-lock-short tgt-switch tgt-slip tgt-estimator tgt-llr
 
 # a private testbench binary, so that long measurements never race a rebuild of build/tb-n8
@@ -45,6 +45,10 @@ tgt-llr: $(CAR_DEPS)
 # statistical measurements, outside make test
 tgt-carrier-loss: $(CAR_DEPS)
 	$(CAR_PY) loss
+
+# the same curves with the mu = -1 detector, the setting for PSK at small roll-off
+tgt-carrier-loss-mum1: $(CAR_DEPS)
+	$(CAR_PY) loss --case loss_8psk_mum1
 
 tgt-carrier-lock: $(CAR_DEPS)
 	$(CAR_PY) lock --seeds 1,2,3,4,5,6,7,8 --tag full
