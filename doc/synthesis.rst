@@ -225,11 +225,13 @@ The ``pzl_ted`` figures are from its RTL one commit before the final one,
 which makes the active rows load from their own carrier's shadow and was not
 synthesized again. The small build of ``pzl_ted`` was not synthesized.
 
-The whole large build came to 515,709 cells and 76,845 flops with 26 tiles
-and 432 clock gates, and +489 ps of slack, before the storage change
-(``make synth-pzl_demod``, with every stage clock gate in place). The
-matched filter history, the interpolator's correction queue and context
-word, the carrier loop's context word and the output FIFO are now tiles.
+The whole large build (``make synth-pzl_demod``) came to 406,246 cells and
+60,668 flops, with 34 tiles, 992 clock gates and +512 ps of slack (worst
+path ``u_ted.u_lock.sp_s7`` to ``on_prod_s8``, 38 cells). Before the
+storage change it was 515,709 cells and 76,845 flops with 26 tiles, 432
+clock gates and +489 ps. The matched filter history, the interpolator's
+correction queue and context word, the carrier loop's context word and the
+output FIFO are now tiles.
 
 What remains in each unit is mostly datapath and pipeline.
 
@@ -284,8 +286,12 @@ longer, which changes the pending timing seen over APB.
 Candidate sub-blocks synthesized alone with ``syn/run.sh <module> 32 2``
 (the script behind ``make synth-<module>``) at 32 carriers gave
 ``pzl_ctx_apb`` 31,068 cells (+871 ps), ``pzl_ted_lock`` 20,757 (+572 ps),
-``pzl_cpr_detect`` 16,729 (+617 ps) and ``pzl_demap_metric`` 46,455
-(+447 ps, over the limit).
+``pzl_cordic`` 19,377 (+1,258 ps), ``pzl_ted_norm_recip`` 15,911
+(+608 ps), ``pzl_cpr_detect`` 16,729 (+617 ps) and ``pzl_demap_metric``
+46,455 (+447 ps, over the limit). By difference, the rest of ``pzl_ted``
+is about 30,700 cells, the rest of ``pzl_cpr`` about 35,600 and the rest
+of ``pzl_ctx`` about 21,900, so only ``pzl_demap`` has no split under the
+limit yet.
 
 .. list-table::
    :header-rows: 1

@@ -100,8 +100,11 @@ Layout runs unit by unit on the large build from one config and SDC. The
 blocks that fit the 40,000-cell limit today are `pzl_ingress`,
 `pzl_mf_rail` (twice), `pzl_mf` without its rails, `pzl_interp` and
 `pzl_ctx_egress`. `pzl_ted`, `pzl_cpr`, `pzl_demap` and `pzl_ctx` are
-still over the limit and are to be laid out as the sub-blocks proposed in
-`doc/synthesis.rst`.
+still over the limit as units. The sub-blocks `pzl_ted_lock`, `pzl_cordic`,
+`pzl_ted_norm_recip`, `pzl_cpr_detect` and `pzl_ctx_apb` are each under it,
+and so are the rests of those units by difference. `pzl_demap_metric`
+(46,455 cells) still needs a module boundary. `doc/synthesis.rst` has the
+figures.
 
 ## Measured results
 
@@ -124,8 +127,9 @@ every test against it passes), so they stand.
 | Loss breakdown, mu = 1, 2.2 / 4.0 samples per symbol | (diagnosis) | matched filter 0.000 / 0.001, interpolator 0.029 / 0.007, timing loop 0.436 / 0.089, carrier loop 0.043 / 0.031 dB | `tgt-loss-steps` (bit-exact model, small build) |
 | Noise for 20,000 symbols, then signal | locks within the lock-time target | 8 of 8, slowest 4,574 symbols | `tgt-carrier-onset` (small build) |
 | Es/N0 and frequency readback | against the generator's truth | ESN0 within 0.68 dB from 6 to 18 dB, FREQ within 4e-5 turn per symbol | `tgt-estimator` (small build) |
-| Clock at the slow corner, before placement | 2,353 ps | every unit positive at 32 and 8 carriers, worst +652 ps (`pzl_ctx`); the top +489 ps before the storage change | `make synth-<unit>`, `make synth` |
-| Cells, large build | about 150,000 (guide) | 515,709 before the storage change; units after it in `doc/synthesis.rst` | `make synth` |
+| Clock at the slow corner, before placement | 2,353 ps | +512 ps at the top, every unit positive at 32 and 8 carriers | `make synth-pzl_demod`, `make synth-<unit>` |
+| Synthesized large build leaves reset from unknown state in Icarus | every control output known | passed, and an `ID` read waiting from the first cycle after release completes | `make gl-reset` |
+| Cells, large build | about 150,000 (guide) | 406,246 (60,668 flops, 34 tiles, 992 clock gates); 515,709 before the storage change | `make synth-pzl_demod` |
 | Cells per layout block, 32 carriers | at most 40,000 | `pzl_ingress` 10,102, `pzl_mf_rail` 34,494, `pzl_interp` 26,480, `pzl_ctx_egress` 6,075; over: `pzl_ted` 86,722, `pzl_cpr` 52,350, `pzl_demap` 113,574, `pzl_ctx` 53,010 | `make synth-<unit>` |
 | Mutants | every one killed, proved equivalent or waived (at most two) | 29 killed, 1 waived | `make mutants` |
 | Line and branch coverage of the RTL over the top-level tests | at least 90% each, every cover point hit | 99.8% of lines (2,322 of 2,327), 98.1% of branches (790 of 805), 25 of 25 cover points, one exclusion | `make coverage` |
@@ -174,10 +178,12 @@ built. Tests that are expected to fail are also named in
   boundary for that. The active configuration of the interpolator,
   detector, carrier loop and demapper stays in flop rows with a read
   multiplexer, because a direct apply loads many carriers in one cycle. The
-  whole large build has not been synthesized since the change (515,709
-  cells before it, against a guide of about 150,000).
-* `make pnr` has not completed on any block yet, and `make gl-reset` has
-  not been run on a netlist of the current RTL.
+  whole large build is 406,246 cells against a guide of about 150,000.
+* `make pnr` has completed only on `pzl_ingress` as it was before the
+  storage change (no DRC violation, WC setup +914 ps and hold +27 ps, BC
+  setup +1,296 ps and hold +23 ps). The other blocks are not laid out, and
+  the gate-level test of a synthesized netlist against the model is not
+  built.
 * The power target is not measured: `make power` synthesizes and converts
   the netlist, but the Verilator build of the 400,000-cell netlist did not
   finish. The ingress stage banks and most carrier loop and demapper stage
