@@ -1553,6 +1553,20 @@ yices. A depth is given in clock cycles, reset cycle included.
        apply the shared carrier while the other carrier is written and
        committed differently
 
+``ctx-pending`` and ``ctx-pending_drain`` are not part of ``make formal``.
+Since the storage change gates the shadow registers field by field, each
+bounded step of these two runs takes tens of seconds, and neither reaches
+its depth within the 420-second task limit (``ctx-pending`` had passed 72 of
+its 120 steps after 160 seconds). They run with ``make formal-commit``,
+which has no result on the current RTL yet. The commit bound is asserted in
+every simulation by ``a_pending_bound`` and by the concurrent forms in
+``pzl_formal_props``.
+
+In a cover run the solver does not check assertions, so ``make formal``
+counts only the cover properties (named ``pzl_formal_cover_*``) of
+``ctx-fifo_cover`` and ``iso-cover``. The same-row assertion of the tile
+models is checked in every bounded run.
+
 The draining row of the commit bounds (``t + 2 + DRAIN``) cannot be reached
 at the unit, because a further commit of a carrier is ignored while its
 disable is pending and the disable clears only once the carrier is idle. The

@@ -21,6 +21,10 @@ for run in "$@"; do
     continue
   fi
   properties=$($sby --status "$dir/$run" 2>/dev/null | sed 's/^[^.]*\.//; s/\\//g')
+  # a cover run does not check assertions, so only its cover properties count
+  if [ "$mode" = cover ]; then
+    properties=$(echo "$properties" | grep '^pzl_formal_cover_')
+  fi
   if [ -z "$properties" ]; then
     echo "formal: $run $status, no property result"
     failed=$((failed + 1))

@@ -192,9 +192,11 @@ built. Tests that are expected to fail are also named in
   proved 165 of 166 partitions and left the multiplier partition undecided.
 * `make formal` proves properties of `pzl_ctx` only, by bounded checks
   from reset: sequence continuity, FIFO reads, drop flags and beat content
-  to 11 or 12 cycles, which reach no full FIFO, drop or sequence wrap, the
-  commit bounds to 60 and 206 cycles, and isolation at `pzl_ctx` to 8 and
-  12 cycles. Isolation of the units in front of `pzl_ctx` is not proved and
+  to 11 or 12 cycles, which reach no full FIFO, drop or sequence wrap, and
+  isolation at `pzl_ctx` to 8 and 12 cycles. The commit-bound proofs
+  (`make formal-commit`, 60 and 206 cycles) passed before the storage change
+  but no longer finish within their time limit, so they are out of
+  `make formal` and the bound is checked in simulation only. Isolation of the units in front of `pzl_ctx` is not proved and
   rests on `tb-isolation`, and the read-modify-write spacing rules are
   asserted in simulation only.
 * `make coverage` counts the top-level tests only. Reachable saturation and
