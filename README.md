@@ -155,8 +155,9 @@ built. Tests that are expected to fail are also named in
   mu = 1 detector at roll-off 0.1, and shows that the slips at 4.0 are a
   timing hang-up near half a symbol before timing lock, not carrier cycle
   slips. The fixed-point matched filter and the interpolator add 0.03 dB.
-  With mu = -1 the loss model gives 0.09 dB at 2.2 and 0.06 dB at 4.0. The
-  loss target has not yet been measured in that setting by a make target.
+  With mu = -1 on the same stream the RTL meets the target
+  (`tgt-carrier-loss-mum1`: 0.09 dB at 2.2, 0.11 dB at 4.0, no slip), so
+  mu = -1 is the setting to program for PSK at small roll-off.
 * 8-PSK cycle slip (`tgt-slip`): carrier lock falls after a provoked phase
   step and returns, but not within 8,000 symbols on 3 of 8 carriers, and
   lock stays set for up to 200 symbols after the step.
@@ -194,11 +195,12 @@ built. Tests that are expected to fail are also named in
   from reset: sequence continuity, FIFO reads, drop flags and beat content
   to 11 or 12 cycles, which reach no full FIFO, drop or sequence wrap, and
   isolation at `pzl_ctx` to 8 and 12 cycles. The commit-bound proofs
-  (`make formal-commit`, 60 and 206 cycles) passed before the storage change
-  but no longer finish within their time limit, so they are out of
-  `make formal` and the bound is checked in simulation only. Isolation of the units in front of `pzl_ctx` is not proved and
-  rests on `tb-isolation`, and the read-modify-write spacing rules are
-  asserted in simulation only.
+  (`make formal-commit`, 60 and 206 cycles) passed before the storage
+  change but no longer finish within their time limit, so they are out of
+  `make formal` and the bound is checked in simulation only. Isolation of
+  the units in front of `pzl_ctx` is not proved and rests on
+  `tb-isolation`, and the read-modify-write spacing rules are asserted in
+  simulation only.
 * `make coverage` counts the top-level tests only. Reachable saturation and
   limit branches in the ingress, detector, reciprocal normalizer,
   interpolator, estimator, `DROPS` and the ring-ratio unit are not hit.
