@@ -128,6 +128,7 @@ every test against it passes), so they stand.
 | Noise for 20,000 symbols, then signal | locks within the lock-time target | 8 of 8, slowest 4,574 symbols | `tgt-carrier-onset` (small build) |
 | Es/N0 and frequency readback | against the generator's truth | ESN0 within 0.68 dB from 6 to 18 dB, FREQ within 4e-5 turn per symbol | `tgt-estimator` (small build) |
 | Clock at the slow corner, before placement | 2,353 ps | +512 ps at the top, every unit positive at 32 and 8 carriers | `make synth-pzl_demod`, `make synth-<unit>` |
+| Layout of `pzl_ingress`, 32 carriers | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passed: no DRC violation, WC setup +1,051 ps and hold +31 ps, BC setup +1,273 ps and hold +24 ps (27,888 instances with fill and taps) | `make pnr-pzl_ingress` |
 | Synthesized large build leaves reset from unknown state in Icarus | every control output known | passed, and an `ID` read waiting from the first cycle after release completes | `make gl-reset` |
 | Cells, large build | about 150,000 (guide) | 406,246 (60,668 flops, 34 tiles, 992 clock gates); 515,709 before the storage change | `make synth-pzl_demod` |
 | Cells per layout block, 32 carriers | at most 40,000 | `pzl_ingress` 10,102, `pzl_mf_rail` 34,494, `pzl_interp` 26,480, `pzl_ctx_egress` 6,075; over: `pzl_ted` 86,722, `pzl_cpr` 52,350, `pzl_demap` 113,574, `pzl_ctx` 53,010 | `make synth-<unit>` |
@@ -180,11 +181,9 @@ built. Tests that are expected to fail are also named in
   detector, carrier loop and demapper stays in flop rows with a read
   multiplexer, because a direct apply loads many carriers in one cycle. The
   whole large build is 406,246 cells against a guide of about 150,000.
-* `make pnr` has completed only on `pzl_ingress` as it was before the
-  storage change (no DRC violation, WC setup +914 ps and hold +27 ps, BC
-  setup +1,296 ps and hold +23 ps). The other blocks are not laid out, and
-  the gate-level test of a synthesized netlist against the model is not
-  built.
+* `make pnr` has been run on `pzl_ingress` only. The other layout blocks
+  are not laid out yet, and the gate-level test of a synthesized netlist
+  against the model is not built.
 * The power target is not measured: `make power` synthesizes and converts
   the netlist, but the Verilator build of the 400,000-cell netlist did not
   finish. The ingress stage banks and most carrier loop and demapper stage
