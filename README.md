@@ -135,7 +135,7 @@ every test against it passes), so they stand.
 | Mutants | every one killed, proved equivalent or waived (at most two) | 29 killed, 1 waived | `make mutants` |
 | Line and branch coverage of the RTL over the top-level tests | at least 90% each, every cover point hit | 99.8% of lines (2,322 of 2,327), 98.1% of branches (790 of 805), 25 of 25 cover points, one exclusion | `make coverage` |
 | Formal, `pzl_ctx` of the small build, two carriers live | proofs of isolation and sequence continuity | bounded checks pass, depths in `doc/verification.rst` and in the known issues | `make formal` |
-| CI wall time on this machine (8 cores) | about half an hour | 37.8 minutes for the whole of `.ci/run` on a clean clone, of which the mutants take about 12 and the testbench builds about 10 | `.ci/run` |
+| CI wall time on this machine (8 cores) | about half an hour | 37.8 minutes for the whole of `.ci/run` on a clean clone: lint and elab 1, testbench builds 10, the tests 25 (the mutant run ends last), coverage and formal 2 | `.ci/run` |
 
 ## Known issues
 
