@@ -245,7 +245,8 @@ The commit of carrier ``c`` completes in one of two ways.
   at or after ``t + 2`` in which it qualifies, where ``t`` is the cycle in
   which the commit write completed. Every sample accepted in cycle ``u + 1``
   or later is processed with the new configuration. ``COMMIT`` reads 0 for the
-  carrier from cycle ``u + 1``. The slot counter does not align in cycles
+  carrier from cycle ``u + 1 + 2N``, and shadow writes to the carrier are
+  refused until then. The slot counter does not align in cycles
   ``u`` to ``u + 2``, so when the pipeline was empty no sample is accepted
   before the new configuration is in place. For a carrier that was idle when
   the commit was written, the bound is therefore ``u = t + 2``, and for a

@@ -83,10 +83,24 @@ array reads with them, so read data meets the token at its entry stage
 without added latency. ``pre_valid`` is high exactly one cycle before
 ``valid``, and a bound checker asserts both directions and the slot.
 
-Direct apply is a one-cycle vector ``ctx_direct_apply[N-1:0]``. In the cycle
-it is high, every unit loads the active copy of each flagged carrier from the
-shadows at the clock edge that ends the cycle. It is only issued when no
-token of the carrier is inside the pipeline.
+Direct apply is a one-cycle vector ``ctx_direct_apply[N-1:0]``, issued only
+when no token of a flagged carrier is inside the pipeline. The ingress and
+the matched filter load their active fields of each flagged carrier at the
+clock edge that ends the cycle. The interpolator, detector, carrier loop and
+demapper keep their active fields in a per-carrier array with one write port,
+so each of them instead marks the carrier as owing a load in
+``pzl_cfg_load``. The owed row is written from the shadows at the unit's load
+stage in the first cycle that has no token there and in which the unit's
+slot position is the owed carrier, unless that carrier's next token reads
+the array in the same cycle. A token whose carrier still owes a load takes
+its fields from the shadows and writes the row itself, as a marked token
+does. The slot position follows the load stage's tokens and counts on by one
+in every empty cycle, so with the slot counter aligned an idle carrier's
+position comes round within ``N`` cycles and is always empty. With the
+pipeline empty every cycle is empty. ``pzl_ctx`` therefore keeps a direct
+commit pending for ``PZL_CTX_LOAD_LAG`` = 2N cycles after the direct apply,
+which keeps the shadows stable until every owed row is written, and a bound
+checker asserts that no unit still owes the carrier when pending clears.
 
 Every unit that loads active fields reports it with ``<unit>_applied_valid``
 and ``<unit>_applied_slot`` in the cycle of the load, for a marked token

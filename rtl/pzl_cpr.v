@@ -15,6 +15,9 @@ module pzl_cpr #(
     input  wire [     32*NUM_CARRIERS-1:0] ctx_shadow_cfg,
     input  wire [     32*NUM_CARRIERS-1:0] ctx_shadow_cloop,
     input  wire [     32*NUM_CARRIERS-1:0] ctx_shadow_cacq,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [     48*NUM_CARRIERS-1:0] ctx_shadow_apsk,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [        NUM_CARRIERS-1:0] ctx_direct_apply,
     // reserved bits of CLOCK are dropped
     /* verilator lint_off UNUSEDSIGNAL */

@@ -82,6 +82,7 @@ module pzl_ctx #(
     output wire [11*NUM_CARRIERS-1:0]      ctx_shadow_ring,
     output wire [48*NUM_CARRIERS-1:0]      ctx_shadow_apsk,
     output wire [NUM_CARRIERS-1:0]         ctx_pending,
+    output wire [NUM_CARRIERS-1:0]         ctx_mark_pending,
     output wire [NUM_CARRIERS-1:0]         ctx_direct_apply,
     output wire                            ctx_align_hold,
     output wire                            ctx_resync,
@@ -231,6 +232,7 @@ module pzl_ctx #(
       .ctx_fifo_applied_slot (ctx_fifo_applied_slot),
       .ing_idle              (ing_idle),
       .ctx_pending           (ctx_pending),
+      .ctx_mark_pending      (ctx_mark_pending),
       .ctx_direct_apply      (ctx_direct_apply),
       .ctx_align_hold        (ctx_align_hold),
       .ctx_carrier_idle      (ctx_carrier_idle)

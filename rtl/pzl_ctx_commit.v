@@ -27,6 +27,7 @@ module pzl_ctx_commit #(
     input  wire                            ing_idle,
 
     output wire [NUM_CARRIERS-1:0]         ctx_pending,
+    output wire [NUM_CARRIERS-1:0]         ctx_mark_pending,
     output reg  [NUM_CARRIERS-1:0]         ctx_direct_apply,
     output wire                            ctx_align_hold,
     output wire [NUM_CARRIERS-1:0]         ctx_carrier_idle
@@ -40,6 +41,12 @@ module pzl_ctx_commit #(
   // the ingress reports a disable two cycles after it accepts the sample, so the timer is shortened to match
   localparam [PZL_CTX_DRAIN_W-1:0] DRAIN_START = PZL_DRAIN_CYCLES - 1 - PZL_CTX_ING_REPORT_LAT;
   localparam [PZL_CTX_HOLD_W-1:0]  HOLD_START  = PZL_DIRECT_LAT;
+
+  // units write owed active rows within this many cycles of a direct apply
+  localparam LOAD_LAG = 2 * NUM_CARRIERS;
+  localparam LOAD_W = $clog2(LOAD_LAG + 1);
+  localparam [LOAD_W-1:0] LOAD_START = LOAD_LAG;
+  localparam [LOAD_W-1:0] LOAD_LAST = 1;
 
   // empty pipeline
   reg  [PZL_CTX_DRAIN_W-1:0] idle_run_q;
@@ -79,6 +86,9 @@ module pzl_ctx_commit #(
       wire                        marked_done;
       wire                        clear;
       wire                        disable_applied;
+      wire                        loading;
+      wire                        load_done;
+      reg  [LOAD_W-1:0]           load_q;
       reg                         pending_q;
       reg  [PZL_CTX_REPORT_W-1:0] report_q;
       reg                         enabled_q;
@@ -97,11 +107,25 @@ module pzl_ctx_commit #(
       assign report_now[PZL_CTX_REPORT_FIFO] = ctx_fifo_applied_valid && (ctx_fifo_applied_slot == c);
       assign report_seen = report_q | report_now;
       assign ctx_pending[c] = pending_q;
+      assign ctx_mark_pending[c] = pending_q && !loading && !ctx_direct_apply[c];
 
       // pending set and clear
+      assign loading     = load_q != {LOAD_W{1'b0}};
+      assign load_done   = load_q == LOAD_LAST;
       assign commit_set  = ctx_commit_write && ctx_commit_data[c] && !pending_q;
-      assign marked_done = pending_q && shadow_enable && (&report_seen);
-      assign clear       = marked_done || ctx_direct_apply[c];
+      assign marked_done = pending_q && !loading && shadow_enable && (&report_seen);
+      assign clear       = marked_done || load_done;
+
+      // the shadows stay locked while the units write their owed rows
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          load_q <= {LOAD_W{1'b0}};
+        end else if (ctx_direct_apply[c]) begin
+          load_q <= LOAD_START;
+        end else if (loading) begin
+          load_q <= load_q - 1'b1;
+        end
+      end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -147,7 +171,7 @@ module pzl_ctx_commit #(
       assign ctx_carrier_idle[c] = !enabled_q && (drain_q == {PZL_CTX_DRAIN_W{1'b0}});
 
       // qualifies for direct apply in the next cycle
-      assign direct_apply_d[c] = pending_q && !clear
+      assign direct_apply_d[c] = pending_q && !clear && !loading && !ctx_direct_apply[c]
                                  && ((!enabled_d && (drain_d == {PZL_CTX_DRAIN_W{1'b0}})) || empty_d);
     end
   endgenerate

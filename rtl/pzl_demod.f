@@ -2,6 +2,7 @@
 rtl/pzl_reset_sync.v
 rtl/pzl_clock_gate.v
 rtl/pzl_ram_1r1w.v
+rtl/pzl_cfg_load.v
 rtl/pzl_rr_arbiter.v
 rtl/pzl_sqrt.v
 rtl/pzl_recip.v

@@ -159,6 +159,7 @@ module pzl_demod #(
   wire [ RING_FLAT_W-1:0] ctx_shadow_ring;
   wire [NUM_CARRIERS-1:0] ctx_direct_apply;
   wire [NUM_CARRIERS-1:0] ctx_pending;
+  wire [NUM_CARRIERS-1:0] ctx_mark_pending;
   wire [       REG_W-1:0] ctx_agc;
   wire                    ctx_resync;
   wire                    ctx_align_hold;
@@ -267,7 +268,7 @@ module pzl_demod #(
       .mf_q             (mf_q),
       .ctx_shadow_cfg   (ctx_shadow_cfg),
       .ctx_shadow_step  (ctx_shadow_step),
-      .ctx_pending      (ctx_pending),
+      .ctx_mark_pending (ctx_mark_pending),
       .ctx_direct_apply (ctx_direct_apply),
       .ted_corr_valid   (ted_corr_valid),
       .ted_corr_slot    (ted_corr_slot),
@@ -346,6 +347,7 @@ module pzl_demod #(
       .ctx_shadow_cfg   (ctx_shadow_cfg),
       .ctx_shadow_cloop (ctx_shadow_cloop),
       .ctx_shadow_cacq  (ctx_shadow_cacq),
+      .ctx_shadow_apsk  (ctx_shadow_apsk),
       .ctx_direct_apply (ctx_direct_apply),
       .ctx_clock        (ctx_clock),
       .cpr_pre_valid    (cpr_pre_valid),
@@ -462,6 +464,7 @@ module pzl_demod #(
       .ctx_shadow_ring  (ctx_shadow_ring),
       .ctx_direct_apply (ctx_direct_apply),
       .ctx_pending      (ctx_pending),
+      .ctx_mark_pending (ctx_mark_pending),
       .ctx_agc          (ctx_agc),
       .ctx_resync       (ctx_resync),
       .ctx_align_hold   (ctx_align_hold),

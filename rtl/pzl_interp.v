@@ -11,7 +11,7 @@ module pzl_interp (
     mf_q,
     ctx_shadow_cfg,
     ctx_shadow_step,
-    ctx_pending,
+    ctx_mark_pending,
     ctx_direct_apply,
     ted_corr_valid,
     ted_corr_slot,
@@ -67,7 +67,7 @@ module pzl_interp (
   input wire [REG_W*NUM_CARRIERS-1:0] ctx_shadow_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [PZL_STEP_W*NUM_CARRIERS-1:0] ctx_shadow_step;
-  input wire [NUM_CARRIERS-1:0] ctx_pending;
+  input wire [NUM_CARRIERS-1:0] ctx_mark_pending;
   input wire [NUM_CARRIERS-1:0] ctx_direct_apply;
 
   input wire ted_corr_valid;
@@ -136,7 +136,7 @@ module pzl_interp (
   wire time_below_one_s0 = time_s0[PZL_STEP_W-1:PZL_MU_W] == {PZL_ITP_INT_W{1'b0}};
   wire strobe_s0 = mf_valid & active_enable[mf_slot] & time_below_one_s0;
   wire ontime_s0 = strobe_s0 & ontime_state_s0;
-  wire mark_s0 = ontime_s0 & ctx_pending[mf_slot] & ~nco_marked[mf_slot];
+  wire mark_s0 = ontime_s0 & ctx_mark_pending[mf_slot] & ~nco_marked[mf_slot];
 
   wire [NUM_CARRIERS-1:0] mark_select_s0 =
       mark_s0 ? (ONE_HOT_BASE << mf_slot) : {NUM_CARRIERS{1'b0}};
@@ -182,7 +182,7 @@ module pzl_interp (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           nco_marked[carrier] <= 1'b0;
-        end else if (!ctx_pending[carrier]) begin
+        end else if (!ctx_mark_pending[carrier]) begin
           nco_marked[carrier] <= 1'b0;
         end else if (mark_select_s0[carrier]) begin
           nco_marked[carrier] <= 1'b1;

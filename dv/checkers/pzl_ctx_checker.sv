@@ -25,6 +25,7 @@ module pzl_ctx_checker #(
     input logic [32*NUM_CARRIERS-1:0]                    ctx_shadow_cfg,
     input logic [48*NUM_CARRIERS-1:0]                    ctx_shadow_apsk,
     input logic [NUM_CARRIERS-1:0]                       ctx_pending,
+    input logic [NUM_CARRIERS-1:0]                       ctx_mark_pending,
     input logic [NUM_CARRIERS-1:0]                       ctx_direct_apply,
     input logic                                          ctx_align_hold,
     input logic [NUM_CARRIERS-1:0]                       ctx_carrier_idle,
@@ -52,10 +53,11 @@ module pzl_ctx_checker #(
 
   localparam SLOT_W     = $clog2(NUM_CARRIERS);
   localparam K_A        = PZL_MARK_LEAD / NUM_CARRIERS + 1;
-  localparam BOUND_IDLE = 2;
-  localparam BOUND_DRAINING = 2 + PZL_DRAIN_CYCLES;
-  localparam BOUND_MARKED   = 5 * NUM_CARRIERS + PZL_DRAIN_CYCLES - PZL_MARK_LEAD;
-  localparam BOUND_DISABLE  = (5 + K_A) * NUM_CARRIERS + PZL_DRAIN_CYCLES - PZL_MARK_LEAD;
+  localparam LOAD_LAG = 2 * NUM_CARRIERS;
+  localparam BOUND_IDLE = 2 + LOAD_LAG;
+  localparam BOUND_DRAINING = 2 + PZL_DRAIN_CYCLES + LOAD_LAG;
+  localparam BOUND_MARKED   = 5 * NUM_CARRIERS + PZL_DRAIN_CYCLES - PZL_MARK_LEAD + LOAD_LAG;
+  localparam BOUND_DISABLE  = (5 + K_A) * NUM_CARRIERS + PZL_DRAIN_CYCLES - PZL_MARK_LEAD + LOAD_LAG;
   localparam BUDGET_W   = 12;
 
   // apb protocol
@@ -204,14 +206,29 @@ module pzl_ctx_checker #(
         commit_bit && !ctx_pending[c] |=> ctx_pending[c]);
     a_pending_only_from_commit: assert property (@(posedge clk) disable iff (!rst_n)
         !ctx_pending[c] && !commit_bit |=> !ctx_pending[c]);
+    // cycles left of the load window after a direct apply
+    logic [$clog2(LOAD_LAG+1)-1:0] loading;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        loading <= '0;
+      end else if (ctx_direct_apply[c]) begin
+        loading <= ($clog2(LOAD_LAG+1))'(LOAD_LAG);
+      end else if (loading != '0) begin
+        loading <= loading - 1'b1;
+      end
+    end
+
     a_direct_apply_qualified: assert property (@(posedge clk) disable iff (!rst_n)
-        ctx_direct_apply[c] |-> ctx_pending[c] && $past(ctx_pending[c])
+        ctx_direct_apply[c] |-> ctx_pending[c] && $past(ctx_pending[c]) && loading == '0
                                 && (ctx_carrier_idle[c] || pipeline_empty));
     a_direct_apply_first_cycle: assert property (@(posedge clk) disable iff (!rst_n)
-        ctx_pending[c] && $past(ctx_pending[c]) && (ctx_carrier_idle[c] || pipeline_empty)
-        |-> ctx_direct_apply[c]);
+        ctx_pending[c] && $past(ctx_pending[c]) && loading == '0 && !$past(ctx_direct_apply[c])
+        && (ctx_carrier_idle[c] || pipeline_empty) |-> ctx_direct_apply[c]);
+    a_direct_apply_holds: assert property (@(posedge clk) disable iff (!rst_n)
+        loading != '0 |-> ctx_pending[c] && !ctx_mark_pending[c]);
     a_direct_apply_clears: assert property (@(posedge clk) disable iff (!rst_n)
-        ctx_direct_apply[c] |=> !ctx_pending[c]);
+        loading == 1 |=> !ctx_pending[c]);
     a_idle_not_enabled: assert property (@(posedge clk) disable iff (!rst_n)
         ctx_carrier_idle[c] |-> !ing_active_enable[c]);
 
@@ -289,6 +306,7 @@ bind pzl_ctx pzl_ctx_checker #(
     .ctx_shadow_cfg   (ctx_shadow_cfg),
     .ctx_shadow_apsk  (ctx_shadow_apsk),
     .ctx_pending      (ctx_pending),
+    .ctx_mark_pending (ctx_mark_pending),
     .ctx_direct_apply (ctx_direct_apply),
     .ctx_align_hold   (ctx_align_hold),
     .ctx_carrier_idle (ctx_carrier_idle),

@@ -15,7 +15,7 @@ module pzl_interp_checker #(
     input logic [$clog2(NUM_CARRIERS)-1:0] mf_slot,
     input logic mf_first,
     input logic [7:0] mf_scnt,
-    input logic [NUM_CARRIERS-1:0] ctx_pending,
+    input logic [NUM_CARRIERS-1:0] ctx_mark_pending,
     input logic ted_corr_valid,
     input logic [$clog2(NUM_CARRIERS)-1:0] ted_corr_slot,
     input logic [7:0] ted_corr_target,
@@ -188,7 +188,7 @@ module pzl_interp_checker #(
   else $error("pzl_interp: apply on a mid interpolant");
 
   property mark_while_pending;
-    @(posedge clk) disable iff (!rst_n) itp_mark_valid |-> ctx_pending[itp_mark_slot];
+    @(posedge clk) disable iff (!rst_n) itp_mark_valid |-> ctx_mark_pending[itp_mark_slot];
   endproperty
   assert property (mark_while_pending)
   else $error("pzl_interp: mark without a pending commit");
@@ -276,7 +276,7 @@ bind pzl_interp pzl_interp_checker #(
     .mf_slot          (mf_slot),
     .mf_first         (mf_first),
     .mf_scnt          (mf_scnt),
-    .ctx_pending      (ctx_pending),
+    .ctx_mark_pending      (ctx_mark_pending),
     .ted_corr_valid   (ted_corr_valid),
     .ted_corr_slot    (ted_corr_slot),
     .ted_corr_target  (ted_corr_target),

@@ -306,6 +306,10 @@ void Model::decide_direct_apply() {
   for (int carrier = 0; carrier < num_carriers_; ++carrier) {
     const CommitState& commit = carriers_[carrier].commit;
     if (!commit.pending || now_ < commit.write_cycle + kDirectDelay) continue;
+    if (commit.clear_cycle != kNever) {
+      if (now_ == commit.clear_cycle) effects_.pending_clear.push_back(carrier);
+      continue;
+    }
     if (idle(carrier, now_) || pipeline_empty(now_)) effects_.direct_apply.push_back(carrier);
   }
   if (!effects_.direct_apply.empty()) hold_until_ = now_ + kAlignHoldCycles - 1;
@@ -314,7 +318,7 @@ void Model::decide_direct_apply() {
 // a disable never clears on its reports, only through the direct apply once idle
 void Model::report(int carrier, int unit) {
   CarrierState& state = carriers_[carrier];
-  if (!state.commit.pending) return;
+  if (!state.commit.pending || state.commit.clear_cycle != kNever) return;
   state.commit.reports |= unit;
   if (state.commit.reports == kReportAll && state.shadow.enable()) {
     effects_.pending_clear.push_back(carrier);
@@ -476,7 +480,7 @@ void Model::close_cycle() {
 
   for (int carrier : effects.direct_apply) {
     load_all_units(carrier);
-    carriers_[carrier].commit = CommitState();
+    carriers_[carrier].commit.clear_cycle = now_ + 2 * num_carriers_;
   }
   for (int carrier : effects.pending_clear) carriers_[carrier].commit = CommitState();
 

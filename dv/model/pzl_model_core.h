@@ -313,6 +313,8 @@ struct CommitState {
   int64_t write_cycle = 0;
   bool marked = false;
   int reports = 0;
+  // a direct apply keeps the commit pending until the units have written their owed rows
+  int64_t clear_cycle = kNever;
 };
 
 struct CarrierState {

@@ -121,7 +121,8 @@ void Model::interp_stage(Token token) {
   const bool first = strobe && interp.first;
 
   // commit mark
-  const bool mark = ontime && state.commit.pending && !state.commit.marked;
+  const bool mark = ontime && state.commit.pending && state.commit.clear_cycle == kNever &&
+                    !state.commit.marked;
   if (mark) {
     state.interp_active = state.shadow;
     state.commit.marked = true;
