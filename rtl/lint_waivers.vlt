@@ -15,6 +15,9 @@ lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'PZL_*"
 // pzl_ctx exports the ring-ratio shadow, but the demapper takes the derived constants on ctx_shadow_apsk instead
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pzl_demod.v" -match "*ctx_shadow_ring*"
 
+// the full pending vector is read back over APB inside pzl_ctx, and the units only see the mark-pending vector
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pzl_demod.v" -match "*'ctx_pending'*"
+
 // the priority encoders hold the bit position in an integer and keep only its low bits
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pzl_demap_est.v" -match "*'bit_count'*"
 

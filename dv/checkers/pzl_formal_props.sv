@@ -190,7 +190,7 @@ module pzl_formal_props #(
 
     pzl_formal_pending_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
-        commit_accepted ##1 idle |-> ##2 !ctx_pending[c]);
+        commit_accepted ##1 idle |-> ##(2 + 2 * NUM_CARRIERS) !ctx_pending[c]);
 
     pzl_formal_pending_marked :
     assert property (@(posedge clk) disable iff (!rst_n)
