@@ -113,10 +113,10 @@ Fixed timing
 ``pzl_ingress`` accepts the sample of cycle ``s`` and presents its token to
 ``pzl_mf`` in cycle ``s + 4`` (``PZL_ING_LAT``). ``pzl_mf`` presents the
 filtered token to ``pzl_interp`` in cycle ``s + 16``. In that cycle the
-interpolator reads ``ctx_pending`` for the carrier, which is high from the
-cycle after the commit write. An on-time interpolant whose sample is at the
-interpolator in a cycle with pending high, and whose carrier has not been
-marked yet, is marked. In that same cycle ``itp_mark_valid`` sends
+interpolator reads ``ctx_mark_pending`` for the carrier, which is high from
+the cycle after the commit write until the commit clears or is applied
+directly. An on-time interpolant whose sample is at the interpolator in a
+cycle with it high, and whose carrier has not been marked yet, is marked. In that same cycle ``itp_mark_valid`` sends
 ``target = scnt + K_A`` to the ingress, which sets ``ing_apply`` on that
 carrier's sample token with that count and loads the ingress fields there.
 ``K_A`` is ``PZL_MARK_LEAD / N + 1`` (3 at ``N = 8``, 1 at ``N = 32``).
@@ -246,7 +246,7 @@ The flat vector widths use ``N = NUM_CARRIERS`` and ``S = SLOT_W``.
      - in
      - As above
    * - ``ctx_shadow_cfg[32N-1:0]``, ``ctx_shadow_step[32N-1:0]``,
-       ``ctx_pending[N-1:0]``, ``ctx_direct_apply[N-1:0]``
+       ``ctx_mark_pending[N-1:0]``, ``ctx_direct_apply[N-1:0]``
      - in
      - Configuration
    * - ``ted_corr_valid``, ``ted_corr_slot[S-1:0]``,

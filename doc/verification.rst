@@ -153,9 +153,10 @@ hold the state after the last token that the model has processed, which can
 differ from the readback flops by a few cycles, so they must be compared only
 while no token of the carrier is in flight.
 
-A disable clears pending through the direct apply in the first cycle that is
-at least ``DRAIN`` cycles after the acceptance of the sample that applied it,
-as :doc:`interface` defines idle. The pipeline counts as empty from cycle 192
+A disable is applied directly in the first cycle that is at least ``DRAIN``
+cycles after the acceptance of the sample that applied it, as
+:doc:`interface` defines idle, and pending clears ``2N`` cycles after that
+direct apply. The pipeline counts as empty from cycle 192
 after reset if no sample has been accepted.
 
 The model never drops a symbol. ``DROPS`` and ``IRQ_STATUS.DROP`` stay 0 and
@@ -1460,7 +1461,7 @@ symbols skipped at the sink.
    * - ``pzl_formal_pending_idle``
      - ``ctx-pending``
      - A commit written in ``t`` to a carrier idle in ``t + 1`` reads 0 in
-       ``COMMIT`` (``ctx_pending``) from ``t + 3``
+       ``COMMIT`` (``ctx_pending``) from ``t + 3 + 2N``
    * - ``pzl_formal_pending_marked``
      - ``ctx-pending``
      - Pending of an enabling commit clears in the cycle after its report
@@ -1468,9 +1469,9 @@ symbols skipped at the sink.
        complete
    * - ``pzl_formal_pending_disable``
      - ``ctx-pending_drain``
-     - A disable is pending no later than ``DRAIN - 1`` cycles after the
-       ingress report of its last sample, which is one cycle after the
-       direct apply at idle
+     - A disable is pending no later than ``DRAIN - 1 + 2N`` cycles after
+       the ingress report of its last sample, which is the end of the load
+       window of the direct apply at idle
    * - ``pzl_formal_iso_beats``
      - ``iso-beats``
      - The two copies receive the same tokens of the shared carrier and
@@ -1540,13 +1541,14 @@ yices. A depth is given in clock cycles, reset cycle included.
        carrier meets the shared carrier's beat in the second copy
    * - ``ctx-pending``
      - 60
-     - The earliest commit completes in cycle 3 and is checked in cycle 6.
-       Sixty cycles allow several commit, report and direct-apply rounds
-       for both carriers
+     - The earliest commit completes in cycle 3 and is checked in cycle 22
+       (``t + 3 + 2N``). Sixty cycles allow several commit, report and
+       direct-apply rounds for both carriers
    * - ``ctx-pending_drain``
-     - 206
-     - The earliest disable report is in cycle 12 (enable written and
-       applied, then the disable written), and its bound ends in cycle 203
+     - 238
+     - The earliest disable report is in cycle 28 (enable written, applied
+       and through its load window, then the disable written), and its bound
+       ends in cycle 235
    * - ``iso-config``
      - 12
      - Up to five APB accesses per copy, enough to write ``CFG``, commit and
@@ -1567,7 +1569,7 @@ counts only the cover properties (named ``pzl_formal_cover_*``) of
 ``ctx-fifo_cover`` and ``iso-cover``. The same-row assertion of the tile
 models is checked in every bounded run.
 
-The draining row of the commit bounds (``t + 2 + DRAIN``) cannot be reached
+The draining row of the commit bounds (``t + 2 + DRAIN + 2N``) cannot be reached
 at the unit, because a further commit of a carrier is ignored while its
 disable is pending and the disable clears only once the carrier is idle. The
 drain length is therefore checked from the disable report by

@@ -43,9 +43,9 @@ module pzl_ctx_commit #(
   localparam [PZL_CTX_HOLD_W-1:0]  HOLD_START  = PZL_DIRECT_LAT;
 
   // units write owed active rows within this many cycles of a direct apply
-  localparam LOAD_LAG = 2 * NUM_CARRIERS;
+  localparam [31:0] LOAD_LAG = 2 * NUM_CARRIERS;
   localparam LOAD_W = $clog2(LOAD_LAG + 1);
-  localparam [LOAD_W-1:0] LOAD_START = LOAD_LAG;
+  localparam [LOAD_W-1:0] LOAD_START = LOAD_LAG[LOAD_W-1:0];
   localparam [LOAD_W-1:0] LOAD_LAST = 1;
 
   // empty pipeline

@@ -147,12 +147,23 @@ for a carrier that is not pending are ignored.
 Pending clears at the end of cycle ``x``, and ``COMMIT`` reads 0 from
 ``x + 1``, in the first cycle ``x`` that meets one of these conditions:
 
-* the shadow ``CFG.ENABLE`` is 1 and the report set is complete with the
-  reports of cycle ``x``,
-* ``ctx_direct_apply[c]`` is high in ``x``.
+* the shadow ``CFG.ENABLE`` is 1, the carrier is not in a load window, and
+  the report set is complete with the reports of cycle ``x``,
+* ``x = u + 2N``, where ``u`` is the cycle of the carrier's direct apply.
 
 A disable (shadow ``CFG.ENABLE`` = 0) never clears on its reports. It clears
-through the direct apply that follows once the carrier is idle.
+at the end of the load window of the direct apply that follows once the
+carrier is idle.
+
+The load window of a direct apply in cycle ``u`` covers cycles ``u + 1`` to
+``u + 2N``. The interpolator, detector, carrier loop and demapper write the
+owed row of their active-configuration array from the shadows inside this
+window, so pending stays high and every shadow write to the carrier is
+refused until it ends.
+
+``ctx_mark_pending[c]`` is ``ctx_pending[c]`` with the cycle of the direct
+apply and its load window removed. The interpolator marks on it, so no token
+is marked for a commit that has already been applied directly.
 
 Idle and empty
 ~~~~~~~~~~~~~~
@@ -187,11 +198,12 @@ Direct apply
 ~~~~~~~~~~~~
 
 ``ctx_direct_apply`` is a register. Bit ``c`` is high in cycle ``u`` when
-carrier ``c`` was pending in ``u - 1``, did not clear in ``u - 1``, and in
-cycle ``u`` is idle or the pipeline is empty. Since pending rises in ``t + 1``
-the earliest direct apply is ``u = t + 2``, and every pending carrier applies
-in its first qualifying cycle. Carriers that qualify in the same cycle apply
-together.
+carrier ``c`` was pending in ``u - 1``, did not clear in ``u - 1``, was
+neither applied directly nor in a load window in ``u - 1``, and in cycle
+``u`` is idle or the pipeline is empty. Since pending rises in ``t + 1`` the
+earliest direct apply is ``u = t + 2``, and every pending carrier applies in
+its first qualifying cycle, once per commit. Carriers that qualify in the
+same cycle apply together.
 
 ``ctx_align_hold`` is high in cycles ``u``, ``u + 1`` and ``u + 2`` after
 every cycle ``u`` with any bit of ``ctx_direct_apply`` set, and a further
@@ -219,34 +231,36 @@ FIFO write, which is below ``DRAIN``.
      - ``N`` = 8
      - ``N`` = 32
    * - Idle
-     - ``t + 2``
-     - ``t + 2``
-     - ``t + 2``
+     - ``t + 2 + 2N``
+     - ``t + 18``
+     - ``t + 66``
    * - Disabled, draining
-     - ``t + 2 + DRAIN``
-     - ``t + 194``
-     - ``t + 194``
+     - ``t + 2 + DRAIN + 2N``
+     - ``t + 210``
+     - ``t + 258``
    * - Enabled, commit keeps it enabled
      - ``t - 16 + 5N + DRAIN``
      - ``t + 216``
      - ``t + 336``
    * - Enabled, commit disables it
-     - ``t - 16 + (5 + K_A) N + DRAIN``
-     - ``t + 240``
-     - ``t + 368``
+     - ``t - 16 + (7 + K_A) N + DRAIN``
+     - ``t + 256``
+     - ``t + 432``
 
 For the marked rows, the marked sample ``n`` is accepted at most
 ``N - 1 + 4N`` cycles after ``t + 1 - MARK_LEAD``. Its symbol reaches the FIFO
 write ``L`` cycles later, and the ingress and matched filter report at sample
 ``n + K_A`` within ``K_A N + MARK_LEAD`` cycles of sample ``n``, which is
 also below ``DRAIN``. A disable then waits ``DRAIN`` cycles after the
-acceptance of sample ``n + K_A``.
+acceptance of sample ``n + K_A`` for its direct apply, and ``2N`` cycles more
+for the load window.
 
 A resync stops the flow of samples. Every cycle with ``ing_idle`` high
 extends the marked bounds by one cycle, and every return to alignment by a
 further ``N`` cycles, because the counter may adopt a new slot phase. Once
 ``ing_idle`` has been high for ``DRAIN`` cycles the pipeline is empty, and the
-commit clears by direct apply. The checker counts the bounds in this form.
+commit clears by direct apply, ``2N`` cycles after it. The checker counts the
+bounds in this form and adds the load window to the marked rows as well.
 
 Statistics and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -73,8 +73,8 @@ NCO update
 ~~~~~~~~~~
 
 Every ``mf`` token of carrier ``c`` with sample count ``n`` updates the
-carrier's state in the following order. ``pending`` is ``ctx_pending[c]`` in
-the cycle the token is at the interpolator input.
+carrier's state in the following order. ``pending`` is
+``ctx_mark_pending[c]`` in the cycle the token is at the interpolator input.
 
 1. ``strobe = ENABLE and (T < 2^30)``. The sample produces an interpolant
    exactly when ``strobe`` is set, with ``mu = T mod 2^30`` (30 bits).
@@ -97,7 +97,7 @@ third produces an on-time interpolant with ``mu`` = 0, which equals the
 carrier's first sample. ``T`` is updated in the same way while ``ENABLE`` is
 0, but no interpolant is produced.
 
-``MARKED`` is cleared in every cycle in which ``ctx_pending[c]`` is low.
+``MARKED`` is cleared in every cycle in which ``ctx_mark_pending[c]`` is low.
 ``ctx_direct_apply[c]`` loads ``STEP`` and ``ENABLE`` from the shadows at once
 and is not reported. When a mark loads ``ENABLE`` = 0, the marked on-time
 interpolant is the carrier's last interpolant until the next first.
@@ -322,7 +322,7 @@ in that cycle. That entry is taken from the push register instead
        its load
    * - ``MARKED``
      - 1
-     - Cleared in every cycle in which ``ctx_pending[c]`` is low
+     - Cleared in every cycle in which ``ctx_mark_pending[c]`` is low
    * - queue head, queue tail
      - 3 + 3
      - Owned by the NCO side and the push side, read by both in the same

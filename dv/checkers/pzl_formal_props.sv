@@ -44,6 +44,7 @@ module pzl_formal_props #(
 
   localparam SLOT_W = $clog2(NUM_CARRIERS);
   localparam NUM_REPORTS = 6;
+  localparam LOAD_LAG = 2 * NUM_CARRIERS;
   localparam [15:0] COMMIT_ADDR = PZL_REG_COMMIT;
   localparam [PZL_SEQ_W-1:0] SEQ_MAX = {PZL_SEQ_W{1'b1}};
 
@@ -190,7 +191,7 @@ module pzl_formal_props #(
 
     pzl_formal_pending_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
-        commit_accepted ##1 idle |-> ##2 !ctx_pending[c]);
+        commit_accepted ##1 idle |-> ##(2 + LOAD_LAG) !ctx_pending[c]);
 
     pzl_formal_pending_marked :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -198,7 +199,7 @@ module pzl_formal_props #(
 
     pzl_formal_pending_disable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ctx_pending[c] && disable_age != 9'd0 |-> disable_age <= 9'(PZL_DRAIN_CYCLES - 2));
+        ctx_pending[c] && disable_age != 9'd0 |-> disable_age <= 9'(PZL_DRAIN_CYCLES - 2 + LOAD_LAG));
   end
 
 endmodule

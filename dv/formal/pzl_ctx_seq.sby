@@ -14,7 +14,7 @@ timeout 420
 depth 24
 fifo: depth 22
 pending: depth 120
-pending_drain: depth 412
+pending_drain: depth 476
 
 [engines]
 bmc: abc bmc3

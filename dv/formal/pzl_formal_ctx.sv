@@ -27,6 +27,8 @@ module pzl_formal_ctx (
   localparam SLOT_W = 3;
   localparam LIVE = 2;
   localparam NUM_REPORTS = 6;
+  localparam LOAD_LAG = 2 * NUM_CARRIERS;
+  localparam IDLE_AGE = 3 + LOAD_LAG;
   localparam [15:0] COMMIT_ADDR = PZL_REG_COMMIT;
 
   wire clk;
@@ -229,7 +231,7 @@ module pzl_formal_ctx (
   reg  [       7:0] drain         [LIVE];
   reg  [       6:0] reports       [LIVE];
   reg               fifo_report   [LIVE];
-  reg  [       2:0] idle_commit   [LIVE];
+  reg  [IDLE_AGE-1:0] idle_commit [LIVE];
   reg               marked_done   [LIVE];
   reg  [       8:0] disable_age   [LIVE];
   reg               tracked_seen = 1'b0;
@@ -244,7 +246,7 @@ module pzl_formal_ctx (
       drain[c]       = 8'd0;
       reports[c]     = 7'd0;
       fifo_report[c] = 1'b0;
-      idle_commit[c] = 3'd0;
+      idle_commit[c] = '0;
       marked_done[c] = 1'b0;
       disable_age[c] = 9'd0;
     end
@@ -298,7 +300,7 @@ module pzl_formal_ctx (
 
         // commit ages
         // commit ages, counted from the cycle of the write
-        idle_commit[c] <= {idle_commit[c][1], idle_commit[c][0] && idle[c], commit_accepted[c]};
+        idle_commit[c] <= {idle_commit[c][IDLE_AGE-2:1], idle_commit[c][0] && idle[c], commit_accepted[c]};
 
       end
     end
@@ -430,7 +432,7 @@ module pzl_formal_ctx (
 `ifdef CHECK_PENDING
   for (genvar c = 0; c < LIVE; c++) begin : g_pending
     always @* begin
-      if (checking && idle_commit[c][2]) pzl_formal_pending_idle: assert (!ctx_pending[c]);
+      if (checking && idle_commit[c][IDLE_AGE-1]) pzl_formal_pending_idle: assert (!ctx_pending[c]);
     end
 
     always @* begin
@@ -441,16 +443,16 @@ module pzl_formal_ctx (
 
 `ifdef CHECK_PENDING_DRAIN
   for (genvar c = 0; c < LIVE; c++) begin : g_drain
-    // idle and applied directly DRAIN cycles after the disabling sample, two before its report
+    // idle and applied directly DRAIN cycles after the disabling sample, then the load window
     always @* begin
       if (checking && ctx_pending[c] && disable_age[c] != 9'd0) begin
-        pzl_formal_pending_disable: assert (disable_age[c] <= 9'(PZL_DRAIN_CYCLES - 2));
+        pzl_formal_pending_disable: assert (disable_age[c] <= 9'(PZL_DRAIN_CYCLES - 2 + LOAD_LAG));
       end
     end
 
 `ifdef COVER_PENDING
     always @* begin
-      if (checking) pzl_formal_cover_disable: cover (ctx_pending[c] && disable_age[c] == 9'(PZL_DRAIN_CYCLES - 2));
+      if (checking) pzl_formal_cover_disable: cover (ctx_pending[c] && disable_age[c] == 9'(PZL_DRAIN_CYCLES - 2 + LOAD_LAG));
     end
 `endif
   end

@@ -844,6 +844,11 @@ package pzl_tb_pkg;
       end
     endtask
 
+    // a direct apply keeps its commit pending while the units load their active rows
+    function int load_lag();
+      return 2 * num_carriers;
+    endfunction
+
     // one symbol at 4 samples per symbol to reach the mark, then the pipeline and the drain
     function int marked_commit_limit();
       return 8 * num_carriers + DRAIN_CYCLES + 200;
@@ -854,7 +859,7 @@ package pzl_tb_pkg;
       reset(reset_cycles);
       source.load({stim_path(scenario), ".bin"});
       configure(scenario);
-      wait_commit_clear((1 << num_carriers) - 1, 64);
+      wait_commit_clear((1 << num_carriers) - 1, 64 + load_lag());
       source.running = 1;
     endtask
 

@@ -221,26 +221,28 @@ package pzl_tb_tests_pkg;
       cfg = env.shadow_cfg[target];
       env.write_ok(carrier_reg(target, CREG_CFG), cfg & ~1);
       env.write_ok(REG_COMMIT, (1 << num_carriers) - 1);
-      env.wait_commit_clear((1 << num_carriers) - 1, 64);
+      env.wait_commit_clear((1 << num_carriers) - 1, 64 + env.load_lag());
       env.source.running = 1;
       env.wait_cycles(3000);
       if (env.scoreboard.matched[target] != 0) fail("disabled carrier produced beats");
 
       // commit to the disabled carrier, which stays disabled
-      // The direct apply is in t + 2, so COMMIT reads pending in t + 2 and clear from t + 3.
+      // The direct apply is in t + 2, so COMMIT reads pending up to t + 2 + 2N and clear from
+      // t + 3 + 2N. The model checks every read of COMMIT in its cycle.
       env.write_ok(carrier_reg(target, CREG_TLOOP), 'h0C80_0A80);
       env.write_ok(REG_COMMIT, 1 << target);
       env.read_value(REG_COMMIT, commit);
       if (!commit[target]) fail("COMMIT clear two cycles after the commit write");
       env.read_value(REG_COMMIT, commit);
-      if (commit[target]) fail("COMMIT still pending four cycles after a direct apply");
+      if (!commit[target]) fail("COMMIT clear inside the load window of the direct apply");
+      env.wait_commit_clear(1 << target, env.load_lag());
       env.wait_cycles(1000);
       if (env.scoreboard.matched[target] != 0) fail("carrier produced beats while disabled");
 
       // then enable
       env.write_ok(carrier_reg(target, CREG_CFG), cfg | 1);
       env.write_ok(REG_COMMIT, 1 << target);
-      env.wait_commit_clear(1 << target, 16);
+      env.wait_commit_clear(1 << target, 16 + env.load_lag());
       env.samples_processed[target] = 0;
       env.wait_cycles(4000);
       env.drain();
@@ -287,7 +289,7 @@ package pzl_tb_tests_pkg;
 
       env.write_ok(carrier_reg(target, CREG_CFG), cfg | 1);
       env.write_ok(REG_COMMIT, 1 << target);
-      env.wait_commit_clear(1 << target, 16);
+      env.wait_commit_clear(1 << target, 16 + env.load_lag());
       env.wait_cycles(4000);
       env.drain();
       if (env.scoreboard.recorded[target].size() <= count_before)
@@ -379,7 +381,7 @@ package pzl_tb_tests_pkg;
       cfg = with_set(env.shadow_cfg[target], running_set) | 1;
       env.write_ok(carrier_reg(target, CREG_CFG), cfg);
       env.write_ok(REG_COMMIT, (1 << num_carriers) - 1);
-      env.wait_commit_clear((1 << num_carriers) - 1, 64);
+      env.wait_commit_clear((1 << num_carriers) - 1, 64 + env.load_lag());
       env.source.running = 1;
       env.wait_cycles(3000);
       if (env.scoreboard.matched[target] == 0) fail("no beat of the target carrier");
@@ -598,7 +600,7 @@ package pzl_tb_tests_pkg;
       env.write_ok(carrier_reg(target, CREG_STEP), step + (step >>> 12));
       env.write_ok(carrier_reg(target, CREG_TLOOP), 'h0B80_0980);
       env.write_ok(REG_COMMIT, 1 << target);
-      env.wait_commit_clear(1 << target, DRAIN_CYCLES + 64);
+      env.wait_commit_clear(1 << target, DRAIN_CYCLES + 64 + env.load_lag());
 
       // corrections still in flight return while the counter is stopped
       env.wait_cycles(300);
@@ -662,7 +664,7 @@ package pzl_tb_tests_pkg;
       end
 
       env.configure("random_qpsk");
-      env.wait_commit_clear((1 << num_carriers) - 1, 64);
+      env.wait_commit_clear((1 << num_carriers) - 1, 64 + env.load_lag());
       env.wait_cycles(5000);
       env.drain();
     endtask
@@ -760,7 +762,7 @@ package pzl_tb_tests_pkg;
       for (int c = 1; c < num_carriers; c++)
         env.write_ok(carrier_reg(c, CREG_CFG), env.shadow_cfg[c] & ~1);
       env.write_ok(REG_COMMIT, (1 << num_carriers) - 1);
-      env.wait_commit_clear((1 << num_carriers) - 1, 64);
+      env.wait_commit_clear((1 << num_carriers) - 1, 64 + env.load_lag());
       env.source.running = 1;
       env.wait_cycles(200);
       env.source.gap_ppm = 1000000;

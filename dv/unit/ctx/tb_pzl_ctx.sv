@@ -12,6 +12,7 @@ module tb_pzl_ctx;
 
   localparam SLOT_W = $clog2(NUM_CARRIERS);
   localparam DRAIN = PZL_DRAIN_CYCLES;
+  localparam LOAD_LAG = 2 * NUM_CARRIERS;
 
   // ing_applied_valid follows the accepted sample by two cycles in pzl_ingress
   localparam ING_REPORT_LAT = 2;
@@ -86,6 +87,7 @@ module tb_pzl_ctx;
   logic [11*NUM_CARRIERS-1:0]  ctx_shadow_ring;
   logic [48*NUM_CARRIERS-1:0]  ctx_shadow_apsk;
   logic [NUM_CARRIERS-1:0]     ctx_pending;
+  logic [NUM_CARRIERS-1:0]     ctx_mark_pending;
   logic [NUM_CARRIERS-1:0]     ctx_direct_apply;
   logic                        ctx_align_hold;
   logic                        ctx_resync;
@@ -165,6 +167,7 @@ module tb_pzl_ctx;
       .ctx_shadow_ring  (ctx_shadow_ring),
       .ctx_shadow_apsk  (ctx_shadow_apsk),
       .ctx_pending      (ctx_pending),
+      .ctx_mark_pending (ctx_mark_pending),
       .ctx_direct_apply (ctx_direct_apply),
       .ctx_align_hold   (ctx_align_hold),
       .ctx_resync       (ctx_resync),
@@ -360,7 +363,7 @@ module tb_pzl_ctx;
   task automatic enable_carrier(int c, logic [31:0] cfg);
     expect_write_ok("CFG enable", carrier_address(c, PZL_CREG_CFG), cfg | 32'h1);
     apb_write(PZL_REG_COMMIT, 32'(1 << c));
-    wait_cycles(3);
+    wait_cycles(3 + LOAD_LAG);
     expect_equal("enabled by direct apply", ing_active_enable[c], 1);
     expect_equal("enable pending cleared", ctx_pending[c], 0);
   endtask
@@ -370,7 +373,7 @@ module tb_pzl_ctx;
     expect_write_ok("CFG disable", carrier_address(c, PZL_CREG_CFG), 32'h22);
     apb_write(PZL_REG_COMMIT, 32'(1 << c));
     pulse_report(0, c);
-    wait_cycles(DRAIN + 2);
+    wait_cycles(DRAIN + 2 + LOAD_LAG);
     expect_equal("disable pending cleared", ctx_pending[c], 0);
     expect_equal("disabled", ing_active_enable[c], 0);
   endtask
@@ -741,24 +744,27 @@ module tb_pzl_ctx;
     disable_carrier(3);
   endtask
 
-  // commit to an idle carrier: direct apply in t + 2, pending reads 0 from t + 3
+  // commit to an idle carrier: direct apply in t + 2, pending reads 0 from t + 3 + LOAD_LAG
   task automatic test_commit_idle();
-    longint t;
-    int     c;
+    longint      t;
+    int          c;
+    logic [31:0] step;
     c = 2;
     expect_write_ok("CFG enable", carrier_address(c, PZL_CREG_CFG), 32'h23);
     apb_write(PZL_REG_COMMIT, 32'(1 << c));
     t = last_cycle;
     expect_equal("commit idle t + 1 cycle", cycle, t + 1);
     expect_equal("pending t + 1", ctx_pending[c], 1);
+    expect_equal("mark pending t + 1", ctx_mark_pending[c], 1);
     expect_equal("no apply t + 1", ctx_direct_apply, 0);
     expect_equal("no hold t + 1", ctx_align_hold, 0);
     next_cycle();
     expect_equal("pending t + 2", ctx_pending[c], 1);
+    expect_equal("no mark in the apply cycle", ctx_mark_pending[c], 0);
     expect_equal("direct apply t + 2", ctx_direct_apply, NUM_CARRIERS'(1 << c));
     expect_equal("hold t + 2", ctx_align_hold, 1);
     next_cycle();
-    expect_equal("pending t + 3", ctx_pending[c], 0);
+    expect_equal("pending t + 3", ctx_pending[c], 1);
     expect_equal("apply one cycle", ctx_direct_apply, 0);
     expect_equal("hold t + 3", ctx_align_hold, 1);
     expect_equal("active enable", ing_active_enable[c], 1);
@@ -767,13 +773,48 @@ module tb_pzl_ctx;
     next_cycle();
     expect_equal("hold ends t + 5", ctx_align_hold, 0);
 
-    // reads through COMMIT: 1 in t + 2, 0 from t + 3
+    // load window: pending without mark until t + 2 + LOAD_LAG
+    while (cycle <= t + 2 + LOAD_LAG) begin
+      expect_equal("pending in the load window", ctx_pending[c], 1);
+      expect_equal("no mark in the load window", ctx_mark_pending[c], 0);
+      expect_equal("no second apply", ctx_direct_apply, 0);
+      next_cycle();
+    end
+    expect_equal("clear at t + 3 + LOAD_LAG", cycle, t + 3 + LOAD_LAG);
+    expect_equal("pending cleared", ctx_pending[c], 0);
+    expect_equal("mark pending cleared", ctx_mark_pending[c], 0);
+
+    // COMMIT reads 1 up to t + 2 + LOAD_LAG, shadow writes refused in the window
+    apb_read(carrier_address(c + 1, PZL_CREG_STEP));
+    step = last_data;
     apb_write(PZL_REG_COMMIT, 32'(1 << (c + 1)));
     t = last_cycle;
     apb_read(PZL_REG_COMMIT);
     expect_equal("COMMIT read cycle", last_cycle, t + 2);
     expect_equal("COMMIT reads pending", last_data, 32'(1 << (c + 1)));
+    expect_write_refused("shadow write in the load window", carrier_address(c + 1, PZL_CREG_STEP),
+                         ~step);
+    expect_equal("refused write cycle", last_cycle, t + 4);
+    expect_read("STEP kept in the load window", carrier_address(c + 1, PZL_CREG_STEP), step);
+    while (last_cycle < t + 2 + LOAD_LAG) begin
+      apb_read(PZL_REG_COMMIT);
+      expect_equal("COMMIT reads pending until t + 2 + LOAD_LAG", last_data, 32'(1 << (c + 1)));
+    end
+    expect_equal("last pending read cycle", last_cycle, t + 2 + LOAD_LAG);
+
+    // and 0 from t + 3 + LOAD_LAG, read on the odd cycles
+    apb_write(PZL_REG_COMMIT, 32'(1 << (c + 2)));
+    t = last_cycle;
+    next_cycle();
     apb_read(PZL_REG_COMMIT);
+    expect_equal("COMMIT odd read cycle", last_cycle, t + 3);
+    while (last_cycle < t + 1 + LOAD_LAG) begin
+      expect_equal("COMMIT reads pending before the clear", last_data, 32'(1 << (c + 2)));
+      apb_read(PZL_REG_COMMIT);
+    end
+    expect_equal("COMMIT reads pending at t + 1 + LOAD_LAG", last_data, 32'(1 << (c + 2)));
+    apb_read(PZL_REG_COMMIT);
+    expect_equal("first clear read cycle", last_cycle, t + 3 + LOAD_LAG);
     expect_equal("COMMIT reads cleared", last_data, 0);
   endtask
 
@@ -880,8 +921,12 @@ module tb_pzl_ctx;
     expect_equal("direct apply at s + DRAIN", ctx_direct_apply, NUM_CARRIERS'(1 << c));
     expect_equal("pending in s + DRAIN", ctx_pending[c], 1);
     next_cycle();
-    expect_equal("pending clear after drain", ctx_pending[c], 0);
     expect_equal("disabled", ing_active_enable[c], 0);
+    repeat (LOAD_LAG) begin
+      expect_equal("disable pending in the load window", ctx_pending[c], 1);
+      next_cycle();
+    end
+    expect_equal("pending clear after the load window", ctx_pending[c], 0);
 
     // now idle again, so the next commit applies in t + 2
     expect_write_ok("CFG set change", carrier_address(c, PZL_CREG_CFG), 32'h42);
@@ -897,7 +942,7 @@ module tb_pzl_ctx;
     c = 4;
     expect_write_ok("CFG enable", carrier_address(c, PZL_CREG_CFG), 32'h23);
     apb_write(PZL_REG_COMMIT, 32'(1 << c));
-    wait_cycles(4);
+    wait_cycles(3 + LOAD_LAG);
     expect_equal("enabled", ing_active_enable[c], 1);
     expect_write_ok("STEP", carrier_address(c, PZL_CREG_STEP), 32'h8400_0000);
     @(negedge clk);
@@ -911,6 +956,8 @@ module tb_pzl_ctx;
     end
     expect_equal("direct apply when empty", ctx_direct_apply, NUM_CARRIERS'(1 << c));
     expect_equal("hold when empty", ctx_align_hold, 1);
+    wait_cycles(LOAD_LAG);
+    expect_equal("pending when empty, end of the load window", ctx_pending[c], 1);
     next_cycle();
     expect_equal("pending clear when empty", ctx_pending[c], 0);
 
@@ -919,6 +966,8 @@ module tb_pzl_ctx;
     apb_write(PZL_REG_COMMIT, 32'(1 << c));
     next_cycle();
     expect_equal("empty apply in t + 2", ctx_direct_apply, NUM_CARRIERS'(1 << c));
+    wait_cycles(LOAD_LAG + 1);
+    expect_equal("empty apply pending cleared", ctx_pending[c], 0);
 
     // a single accepted sample restarts the count
     @(negedge clk);
@@ -935,6 +984,7 @@ module tb_pzl_ctx;
     expect_equal("restarted count apply", ctx_direct_apply, NUM_CARRIERS'(1 << c));
     next_cycle();
     ing_idle = 1'b0;
+    wait_cycles(LOAD_LAG);
   endtask
 
   // fifo: depth, drops, drop flag, sequence numbers and backpressure

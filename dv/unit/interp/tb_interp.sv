@@ -76,7 +76,7 @@ module tb_interp;
       .mf_q             (mf_q),
       .ctx_shadow_cfg   (ctx_shadow_cfg),
       .ctx_shadow_step  (ctx_shadow_step),
-      .ctx_pending      (ctx_pending),
+      .ctx_mark_pending (ctx_pending),
       .ctx_direct_apply (ctx_direct_apply),
       .ted_corr_valid   (ted_corr_valid),
       .ted_corr_slot    (ted_corr_slot),
