@@ -265,26 +265,55 @@ void test_registers() {
   check(h.read(0x1000 + 0x80 * 5 + 4 * 3) == 0xFFFFFFFEu, "coefficient read sign-extended");
 }
 
-void test_commit() {
-  Harness h(8);
+// direct apply to an idle carrier in cycle u = t + 2, pending until u + 2N
+void commit_window(int carriers, bool flowing) {
+  Harness h(carriers);
   const int cfg = carrier_reg(2, 0x00);
-  h.write(cfg, 0x23);
-  h.idle(1);
+  const std::string name = text("N = %.0f, ", carriers) + (flowing ? "samples flowing" : "no input");
+  int cycle = 0;
+  auto step = [&]() {
+    if (flowing) h.sample(cycle % carriers, 200, -200);
+    else h.idle(1);
+    ++cycle;
+  };
 
-  // direct apply to an idle carrier: u = t + 2, reads 0 from u + 1
+  h.write(cfg, 0x23);
+  step();
+  for (int index = 0; index < 3 * carriers; ++index) step();
+
+  const int t = cycle;
   h.write(kCommit, 1u << 2);
-  h.idle(1);
-  const uint32_t at_1 = h.read(kCommit);
-  const int refused = h.write(cfg, 0x25);
-  h.idle(1);
-  const uint32_t at_2 = h.read(kCommit);
-  h.idle(1);
-  const uint32_t at_3 = h.read(kCommit);
-  check(at_1 == 4u && at_2 == 4u && at_3 == 0u, "idle carrier commit clears after t + 2",
-        text("reads %.0f %.0f %.0f", at_1, at_2, at_3));
-  check(refused == 1 && h.read(cfg) == 0x23u, "shadow write refused while pending");
+  step();
+  const int last = t + 2 + 2 * carriers;
+  bool held = true;
+  bool refused = true;
+  int cleared = -1;
+  int accepted = -1;
+  while (cycle <= last + 1) {
+    const uint32_t pending = h.read(kCommit);
+    if (cycle <= last && pending != 4u) held = false;
+    if (cleared < 0 && pending == 0u) cleared = cycle;
+    if (cycle == last && h.write(cfg, 0x45) != 1) refused = false;
+    if (cycle == last + 1) accepted = h.write(cfg, 0x25);
+    step();
+  }
+  check(held && cleared == last + 1, "direct apply to an idle carrier reads pending until u + 2N, " + name,
+        text("first 0 in t + %.0f, expected t + %.0f", cleared - t, last + 1 - t));
+  check(refused && accepted == 0 && h.read(cfg) == 0x25u, "shadow writes refused until u + 1 + 2N, " + name);
+}
+
+void test_commit() {
+  for (int carriers : {8, 32}) {
+    for (bool flowing : {false, true}) commit_window(carriers, flowing);
+  }
 
   // set 1 is now selected by an enabled carrier
+  Harness h(8);
+  h.write(carrier_reg(2, 0x00), 0x23);
+  h.idle(1);
+  h.write(kCommit, 1u << 2);
+  h.idle(2 + 2 * 8 + 1);
+  check(h.read(kCommit) == 0u, "idle carrier commit done");
   check(h.write(0x1000 + 0x80 * 1, 5) == 1, "coefficient write to a set in use refused");
   check(h.write(0x1000 + 0x80 * 2, 5) == 0, "coefficient write to a free set accepted");
 }
