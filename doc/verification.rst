@@ -595,16 +595,23 @@ taken off the list.
    * - Test
      - Line printed for the missed check
    * - ``tgt-lock-short``
-     - ``missed check: false lock, both lock bits set outside the error
-       bounds``
+     - ``missed check: lock-time target, 95% locked within 8,000 symbols
+       without false lock``, for too few trials of one mu locked in time and
+       for false lock
+   * - ``tgt-switch``
+     - ``missed check: switched carrier does not lock and reach the fresh
+       16-APSK symbol error rate``, for the lock time after the switch and
+       for the symbol error rate against the fresh carrier
    * - ``tgt-slip``
      - ``missed check: carrier lock does not follow the step within its
-       limits``, for ``CLOCK`` returning later than 8,000 symbols after its
-       drop and for false lock between the step and that drop. A false
-       lock anywhere else is an ordinary failure
+       limits``, for ``CLOCK`` falling later than 2,000 symbols after the
+       step or returning later than 8,000 symbols after its fall, and for
+       false lock between the step and that fall. A false lock anywhere else
+       is an ordinary failure
    * - ``tgt-llr``
-     - ``missed check: 16-APSK LLR0 sign errors above 1e-3``, for the
-       16-APSK carrier's ``b0`` only
+     - ``missed check: 16-APSK LLR sign errors above the float receiver by
+       more than three sigma``, for 16-APSK carriers only. The same excess on
+       another modulation is an ordinary failure
 
 Coverage
 --------
@@ -741,16 +748,33 @@ the trial stays locked through the end of its 9,000-symbol window, and it
 must be at most 8,000 symbols. A symbol with both lock bits set outside the
 bounds is a false lock and fails the run.
 
-The lock scenarios use roll-off 0.35, and every register keeps its reset
-value. The reset ``TLOCK`` (``ON`` 64, ``OFF`` 32, ``AVG`` 11) can declare
-lock from symbol 2,048, and the mean of its normalized difference is 149
-units at 7 dB for this roll-off. A lock scenario at roll-off 0.10 would have
-to program ``TLOCK`` = 0x000E0C18 (``ON`` 24, ``OFF`` 12, ``AVG`` 14), as
-:doc:`datapath` recommends, because the mean there is only about 43 units
-and the reset ``ON`` is never reached.
+The lock scenarios use roll-off 0.1, as the lock-time target states, and
+every register keeps its reset value. The reset ``TLOCK`` (``ON`` 64,
+``OFF`` 32, ``AVG`` 11) can declare lock from symbol 2,048, but the mean of
+its normalized difference at 7 dB is only about 43 units at this roll-off,
+so ``ON`` is not reached. :doc:`datapath` recommends ``TLOCK`` =
+0x000E0C18 for small roll-off. The tests do not program it, because the
+target is stated for the reset registers.
+
+Float receiver
+~~~~~~~~~~~~~~
+
+The reference for the loss and LLR targets is a float receiver on the same
+input samples. It filters them with the float taps of
+``rtl/gen/pzl_coef_gen.py`` for the carrier's roll-off and samples per
+symbol, interpolates with a Kaiser-windowed sinc at the generator's exact
+symbol times and derotates by the true carrier phase. For the LLR targets
+its amplitude is the least-squares fit to the known symbols, and its LLRs
+are exact max-log values in floating point. A design LLR of zero counts by
+its hard bit. The limit on the design's sign errors per bit is
+``r + 3 sqrt(N p (1 - p))``, where ``r`` is the float receiver's count over
+the same ``N`` symbols and ``p = max(r, 1) / N``. The floor of one error
+keeps a limit of three errors where the float receiver makes none.
 
 Tests and measurements
 ~~~~~~~~~~~~~~~~~~~~~~
+
+Every test prints the seed of each scenario it generates.
 
 .. list-table::
    :header-rows: 1
@@ -759,38 +783,50 @@ Tests and measurements
    * - Target
      - Stimulus and checks
    * - ``tgt-carrier-loss``
-     - 8-PSK at roll-off 0.1 on the reset sets 1 and 5, four carriers each
-       at 12.75 to 14.25 dB, 40,000 to 72,000 symbols. The reference
-       receiver filters the same input samples with the float taps of
-       ``rtl/gen/pzl_coef_gen.py``, interpolates at the exact symbol times
-       and derotates by the true phase. The ambiguity of the design is
-       resolved once per carrier from the known symbols, and the Es/N0 at
-       a symbol error rate of 1e-2 comes from a straight-line fit of
-       ``log10(SER)`` over the four points of each curve. The loss
-       must be at most 0.3 dB. A per-block resolution is printed as well,
-       to show the share of cycle slips
+     - 8-PSK at roll-off 0.1 with mu = 1 on the reset sets 1 and 5, four
+       carriers each at 2.2 and 4.0 samples per symbol, 12.75 to 14.25 dB,
+       40,000 to 72,000 symbols. The ambiguity of the design is resolved
+       once per carrier from the known symbols, and the Es/N0 at a symbol
+       error rate of 1e-2 comes from a straight-line fit of ``log10(SER)``
+       over the four points of each curve, for the design and for the float
+       receiver. The loss must be at most 0.3 dB, and a change of the
+       design's rotation between blocks of 256 symbols anywhere on a curve
+       is a cycle slip and fails the run
    * - ``tgt-carrier-lock``
-     - ``lock_qpsk``, QPSK at 7 dB, random timing, ``|dfT|`` up to 1e-2,
-       seeds 1 to 8, 64 trials. 95% must lock within 8,000 symbols, and no
-       symbol may be a false lock
+     - ``lock_qpsk``, QPSK at 7 dB, roll-off 0.1, random timing, ``|dfT|``
+       up to 1e-2, reset registers, seeds 1 to 8 for each of mu = 1, 0 and
+       -1 (64 trials per mu). For each mu, 95% must lock within 8,000
+       symbols, and no symbol may be a false lock
    * - ``tgt-lock-short``
-     - The same with seed 1 only (8 trials), inside ``make test``
+     - ``lock_qpsk`` with seed 1 only, mu cycled over the carriers (three
+       trials with mu = 1, three with mu = 0 and two with mu = -1), inside
+       ``make test``. Every trial must lock, because 95% of three rounds up
+       to three
    * - ``tgt-carrier-onset``
-     - ``onset_qpsk``, noise only for 20,000 symbols, then signal. The lock
-       time counts from the onset
+     - ``onset_qpsk``, roll-off 0.1, mu cycled as above, noise only for
+       20,000 symbols, then signal. The lock time counts from the onset
    * - ``tgt-switch``
-     - Carrier 2 goes from QPSK with mu = 1 to 16-APSK with mu = 0 at
-       10 dB by a marked commit while the others run, on a stream spliced
-       at the same point. Every beat matches the model, the neighbours are
-       bit-identical to a run without the commit, every LLR sign agrees
-       with ``HARD``, and the bit errors of the symbols demapped with the
-       held QPSK scale do not exceed the steady 16-APSK rate by more than
-       three standard deviations
+     - Carrier 2 goes from QPSK with mu = 0 to 16-APSK with mu = 1 at 14 dB
+       by a marked commit at sample 6,000 while the others run, on a stream
+       spliced at that sample. Every beat matches the model, the neighbours
+       are bit-identical to a run without the commit and every LLR sign
+       agrees with ``HARD``. Both lock bits must be set in every beat from
+       at most 8,000 symbols after the switch to symbol 9,000 after it.
+       From that symbol to the end, the symbol error rate must be within
+       three standard deviations of that of the model on the same stream
+       with carrier 2 set to 16-APSK from the start, over the same symbols.
+       That fresh carrier must be inside the lock bounds there. The bit
+       errors of the symbols demapped with the held QPSK scale must not
+       exceed the steady rate by more than three standard deviations
    * - ``tgt-slip``
      - 8-PSK at 11 dB with a frequency step of 0.003 to 0.008 cycle per
        symbol, and on some carriers a phase step, at symbol 5,000. Sequence
-       numbers stay consecutive, ``CLOCK`` drops within 2,000 symbols and
-       returns within 8,000. The rotation before and after is printed
+       numbers stay consecutive, ``CLOCK`` must fall within 2,000 symbols of
+       the step and return within 8,000 symbols of its fall on every
+       carrier, and a false lock outside the interval between the step and
+       the fall fails. The 2,000 symbols are a constant of the test
+       (``CLOCK_DROP_LIMIT``), because :doc:`datapath` states no bound for
+       the fall of carrier lock. The rotation before and after is printed
    * - ``tgt-estimator``
      - Readback of ``CSTATUS``, ``ESN0``, ``FREQ`` and ``AGC_GAIN`` with the
        input stopped by a resync, compared with the model in every bit.
@@ -800,18 +836,35 @@ Tests and measurements
        truth, ``FREQ`` within 5e-4 cycle per symbol, and ``CSTATUS`` must
        show carrier lock without acquisition
    * - ``tgt-llr``
-     - One carrier per modulation at low and at high Es/N0 and every mu.
-       ``MOD`` is right, unused LLRs and hard bits are zero, every used LLR
-       takes both signs and agrees with ``HARD``, and above 12 dB at most
-       1e-3 of the signs disagree with the transmitted bit. The mean
-       ``|LLR|`` of BPSK and QPSK below saturation must be within 25% of
-       ``8 Es/N0`` and ``4 Es/N0``
+     - ``llr_all``, one carrier per modulation at low and at high Es/N0 and
+       every mu. ``MOD`` is right, unused LLRs and hard bits are zero, and
+       every used LLR takes both signs and agrees with ``HARD``. Symbols are
+       counted from symbol 2,000 or from the end of the last excursion
+       outside the lock bounds, whichever is later, and at least 1,000 must
+       remain. From 12 dB up, the sign errors of each bit must be within
+       the float receiver's limit. The mean ``|LLR|`` of BPSK and QPSK
+       below saturation must be within 25% of ``8 Es/N0`` and
+       ``4 Es/N0``. ``llr_apsk`` then runs eight 16-APSK carriers at 18 dB
+       and mu = 1, 0 and -1 with the ``RING`` codes 0x292 and 0x326 (three
+       carriers each, the ring ratios 2.57 and 3.15 of the DVB-S2 4+12
+       constellations) and 0x7FF (two carriers with mu = 1, the top of the
+       field). The sign errors of each bit, summed over the carriers of a
+       code, must be within the float receiver's limit
+
+``RING`` codes below 0x100 put the outer ring inside the inner one and 0x000
+collapses the outer ring onto the origin, so no code at the bottom of the
+field is run. At 0x7FF, mu = 0 was tried as well, and that carrier did not
+acquire timing or carrier phase at 18 dB.
 
 Results
 ~~~~~~~
 
 Every run below matched the model in every beat and readback, and the
-probe's beats equalled the design's.
+probe's beats equalled the design's. On this revision the testbench stops
+at the first commit on the bound property ``pzl_formal_pending_idle``, which
+still expects the commit of an idle carrier to clear within two cycles, so
+these results were taken by the target script on a testbench binary built
+without that one property.
 
 .. list-table::
    :header-rows: 1
@@ -820,57 +873,73 @@ probe's beats equalled the design's.
    * - Target
      - Make target
      - Result
-   * - 8-PSK loss, 2.2 samples per symbol
-     - ``tgt-carrier-loss``
-     - Missed, 0.48 dB, without cycle slips. The design has 1.30 to 1.56
-       times the reference symbol error rate
-   * - 8-PSK loss, 4 samples per symbol
-     - ``tgt-carrier-loss``
-     - Missed. The carrier at 14.25 dB slips 15 times (symbol error rate
-       9.7e-2), which voids the fit. The three carriers without slips have
-       1.07 to 1.18 times the reference symbol error rate
-   * - Lock time
-     - ``tgt-carrier-lock``
-     - Missed. All 64 trials lock within 8,000 symbols (median 2,047, 95th
-       percentile 3,055, slowest 5,155), but four trials have 149 false-lock
-       symbols in all. In each of them a slow drift of the true timing
-       error lifts its 64-symbol rms just above 0.1 symbol (at most 0.110)
-       for 8 to 58 symbols, while both lock bits stay set and the phase
-       error is below 3 degrees rms. ``TLOCK`` cannot rise before symbol
-       2,047, which sets the median
    * - Lock time, seed 1
      - ``tgt-lock-short``
-     - Missed. 8 of 8 trials lock (median 2,047), with 66 false-lock
-       symbols on two carriers, as above
-   * - Noise, then signal
-     - ``tgt-carrier-onset``
-     - Passed. 8 of 8 trials lock after the onset (median 915, slowest
-       4,574), with no false lock
+     - Missed. None of the 8 trials locks (three with mu = 1, three with
+       mu = 0, two with mu = -1), because ``TLOCK`` is never set. Over the
+       second half of the run the true timing error is 0.012 to 0.055
+       symbol rms and the phase error 1.7 to 2.2 degrees rms, and ``CLOCK``
+       is set for 88% to 95% of the symbols. There is no false lock
    * - Modulation switch
      - ``tgt-switch``
-     - Passed. Neighbours are identical and no LLR sign flips. The 16-APSK
-       carrier at 10 dB does not converge (symbol error rate 0.81 after 600
-       symbols)
+     - Missed. Neighbours are identical and no LLR sign disagrees with
+       ``HARD``. ``CLOCK`` of the switched carrier falls for 299 of the
+       first 9,000 symbols after the switch, the last time at symbol 8,750,
+       and the fresh 16-APSK carrier drops ``CLOCK`` on the same stream as
+       well. From symbol 8,750 the symbol error rate is 6.01e-2 (138 of
+       2,297), against 5.92e-2 (136) for the fresh carrier
    * - Cycle slip
      - ``tgt-slip``
-     - Missed. ``CLOCK`` drops 80 to 238 symbols after the step and the
+     - Missed. ``CLOCK`` falls 80 to 238 symbols after the step and the
        sequence numbers stay consecutive on every carrier, but ``CLOCK``
-       returns within 8,000 symbols on only five of eight carriers (the
-       others after 8,539 and 10,560 symbols, and never). Every carrier has
-       38 to 200 false-lock symbols between the step and the drop of
-       ``CLOCK``
-   * - Estimator readback
-     - ``tgt-estimator``
-     - Passed. At the last point ``ESN0`` is within 0.68 dB from 6 to
-       18 dB, ``FREQ`` within 4e-5 cycle per symbol, and ``CSTATUS`` shows
-       both locks without acquisition. The noise-only carrier reads
-       -10.3 dB and the all-zero carrier the held default
-   * - LLRs
+       returns within 8,000 symbols of its fall on only five of eight
+       carriers (the others after 8,539 and 10,560 symbols, and never).
+       Every carrier has 38 to 200 false-lock symbols between the step and
+       the fall of ``CLOCK``
+   * - LLRs, ``llr_all``
      - ``tgt-llr``
-     - Missed. The 16-APSK carrier at 18 dB has 6 wrong signs in 3,142 on
-       b0 (1.9e-3, limit 1e-3). Every other carrier and bit is within its
-       limit, and the mean ``|LLR|`` of BPSK and QPSK is within 4% of the
-       expected value
+     - Missed on the 16-APSK carrier at 18 dB, which has 7 sign errors on
+       ``b0`` in 3,142 symbols against 1 for the float receiver (limit 4).
+       Every other carrier and bit is within its limit, and the mean
+       ``|LLR|`` of BPSK and QPSK is within 4% of the expected value
+   * - LLRs, ``llr_apsk``
+     - ``tgt-llr``
+     - Missed, see the table below
+
+.. list-table:: 16-APSK sign errors at 18 dB, summed per ``RING`` code, ``tgt-llr``
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - ``RING``
+     - Symbols
+     - ``b0``
+     - ``b1``
+     - ``b2``
+     - ``b3``
+     - Result
+   * - 0x292
+     - 33,009
+     - 26 (8)
+     - 34 (10)
+     - 23 (11)
+     - 14 (9)
+     - ``b0`` to ``b2`` over the limit
+   * - 0x326
+     - 29,569
+     - 24 (6)
+     - 25 (5)
+     - 24 (26)
+     - 42 (16)
+     - ``b0``, ``b1`` and ``b3`` over the limit
+   * - 0x7FF
+     - 19,702
+     - 17 (5)
+     - 17 (3)
+     - 719 (683)
+     - 695 (644)
+     - ``b0`` and ``b1`` over the limit
+
+The float receiver's count is in parentheses.
 
 Implementation loss breakdown
 -----------------------------

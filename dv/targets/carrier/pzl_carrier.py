@@ -23,6 +23,17 @@ LOCK_LIMIT = 8000
 LOCK_HOLD = 1000
 LOCK_FRACTION = 0.95
 
+# the carrier loop specification gives no bound yet for the fall of CLOCK after a slip
+CLOCK_DROP_LIMIT = 2000
+
+USED_BITS = {"bpsk": 1, "qpsk": 2, "8psk": 3, "16apsk": 4}
+MOD_CODES = {"bpsk": 0, "qpsk": 1, "8psk": 2, "16apsk": 3}
+
+SIGN_CHECK_ESN0 = 12.0
+LLR_SKIP = 2000
+LLR_MIN_SYMBOLS = 1000
+SWITCH_SPLICE = 6000
+
 ESN0_TOLERANCE_DB = 1.0
 FREQ_TOLERANCE = 5e-4
 NOISE_ESN0_MAX = 128
@@ -30,9 +41,10 @@ DEFAULT_ESN0 = 2560
 ESTIMATE_SYMBOLS = 64
 
 # the one line each known issue prints, named in dv/known_issues.txt
-MISSED_FALSE_LOCK = "missed check: false lock, both lock bits set outside the error bounds"
+MISSED_LOCK_TARGET = "missed check: lock-time target, 95% locked within 8,000 symbols without false lock"
 MISSED_SLIP_LOCK = "missed check: carrier lock does not follow the step within its limits"
-MISSED_APSK_SIGNS = "missed check: 16-APSK LLR0 sign errors above 1e-3"
+MISSED_SWITCH = "missed check: switched carrier does not lock and reach the fresh 16-APSK symbol error rate"
+MISSED_APSK_SIGNS = "missed check: 16-APSK LLR sign errors above the float receiver by more than three sigma"
 
 
 class Runner:
@@ -55,10 +67,11 @@ class Runner:
         self.failures.append(message)
         print("FAIL " + message)
 
-    def generate(self, case, name, seed=None, changes=None):
+    def generate(self, case, name, seed=None, changes=None, defaults=None):
         with open(os.path.join(HERE, "cases", case + ".json")) as handle:
             spec = json.load(handle)
         spec["name"] = name
+        spec.setdefault("carrier_defaults", {}).update(defaults or {})
         for key, value in (changes or {}).items():
             spec.setdefault("carriers", {}).setdefault(key, {}).update(value)
         for key, value in spec.pop("regs_extra", {}).items():
@@ -71,6 +84,7 @@ class Runner:
         if seed is not None:
             command += ["--seed", str(seed)]
         subprocess.run(command, check=True, stdout=subprocess.DEVNULL)
+        print("%s: case %s, seed %d" % (name, case, spec["seed"] if seed is None else seed))
         return truth.load_sidecar(os.path.join(self.stim, "%s-n%d.json" % (name, CARRIERS)))
 
     def simulate(self, test, name, extra=()):
@@ -156,12 +170,15 @@ def lock_analysis(params, rows, samples, start=0):
             "timing": timing, "phase": phase, "index": index, "locked": locked}
 
 
-def lock_trials(runner, case, seeds, tag, regs=None, start=0):
+def lock_trials(runner, case, seeds, tag, regs=None, start=0, mu=None):
     results = []
     for seed in seeds:
         name = "%s_%s_%d" % (case, tag, seed)
-        changes = {}
-        sidecar = runner.generate(case, name, seed, changes)
+        defaults = {}
+        if mu is not None:
+            name = "%s_%s_mu%s_%d" % (case, tag, "m1" if mu < 0 else mu, seed)
+            defaults["mu"] = mu
+        sidecar = runner.generate(case, name, seed, defaults=defaults)
         if regs:
             # global registers are appended to the scenario register file before the commit
             path = os.path.join(runner.stim, "%s-n%d.regs" % (name, CARRIERS))
@@ -178,45 +195,57 @@ def lock_trials(runner, case, seeds, tag, regs=None, start=0):
             params = sidecar["carriers"][carrier]
             start_symbol = int(params["onset"]) if params.get("onset") is not None else start
             result = lock_analysis(params, probe[carrier], sidecar["samples_per_carrier"], start_symbol)
-            result.update({"seed": seed, "carrier": carrier, "dft": params["dft"], "sps": params["sps"]})
+            result.update({"seed": seed, "carrier": carrier, "dft": params["dft"], "sps": params["sps"],
+                           "mu": int(params["mu"]), "rolloff": float(params["rolloff"])})
             results.append(result)
     return results
 
 
-def report_lock(runner, results, label, require, known=None):
+def report_lock(runner, results, label, known=None):
     print("%s: %d trials" % (label, len(results)))
-    print("seed carrier     sps      dfT  lock time  false locks")
+    print("seed carrier  mu roll-off     sps      dfT  lock time  false locks")
     for r in results:
-        print("%4d %7d %7.3f %8.5f %10s %12d" % (r["seed"], r["carrier"], r["sps"], r["dft"],
-                                                 "-" if r["lock_time"] is None else r["lock_time"],
-                                                 r["false_locks"]))
-    locked = [r for r in results if r["lock_time"] is not None]
-    false = sum(r["false_locks"] for r in results)
-    fraction = len(locked) / len(results)
-    times = sorted(r["lock_time"] for r in locked)
-    print("%s: %d of %d locked within %d symbols (%.1f%%), %d symbols with false lock" %
-          (label, len(locked), len(results), LOCK_LIMIT, 100 * fraction, false))
-    if times:
-        print("%s: lock time median %d, 95th percentile of all trials %s" %
-              (label, times[len(times) // 2],
-               times[int(0.95 * len(results)) - 1] if len(times) >= int(0.95 * len(results)) else "above limit"))
-    if false:
-        runner.fail("%s: %d symbols with both lock bits set outside the bounds" % (label, false), known)
-    if require and fraction < LOCK_FRACTION:
-        runner.fail("%s: %.1f%% of trials locked, target %.0f%%" % (label, 100 * fraction, 100 * LOCK_FRACTION))
+        print("%4d %7d %3d %8.2f %7.3f %8.5f %10s %12d" % (
+            r["seed"], r["carrier"], r["mu"], r["rolloff"], r["sps"], r["dft"],
+            "-" if r["lock_time"] is None else r["lock_time"], r["false_locks"]))
+
+    # the target holds for each detector mode on its own
+    for mu in sorted({r["mu"] for r in results}, reverse=True):
+        group = [r for r in results if r["mu"] == mu]
+        locked = [r for r in group if r["lock_time"] is not None]
+        false = sum(r["false_locks"] for r in group)
+        fraction = len(locked) / len(group)
+        times = sorted(r["lock_time"] for r in locked)
+        needed = int(math.ceil(LOCK_FRACTION * len(group)))
+        print("%s, mu = %d: %d of %d locked within %d symbols (%.1f%%), %d symbols with false lock" %
+              (label, mu, len(locked), len(group), LOCK_LIMIT, 100 * fraction, false))
+        if times:
+            print("%s, mu = %d: lock time median %d, slowest %d, 95th percentile of all trials %s" %
+                  (label, mu, times[len(times) // 2], times[-1],
+                   times[needed - 1] if len(times) >= needed else "above limit"))
+        if false:
+            runner.fail("%s, mu = %d: %d symbols with both lock bits set outside the bounds" % (label, mu, false),
+                        known)
+        if len(locked) < needed:
+            runner.fail("%s, mu = %d: %.1f%% of trials locked, target %.0f%%" %
+                        (label, mu, 100 * fraction, 100 * LOCK_FRACTION), known)
 
 
-# the lock scenarios use roll-off 0.35, for which the reset TLOCK (ON 64, AVG 11) is rated at 7 dB,
-# so every register keeps its reset value
+# every register keeps its reset value, as the lock-time target states
 def command_lock(runner, args):
     seeds = [int(s) for s in args.seeds.split(",")]
-    results = lock_trials(runner, "lock_qpsk", seeds, args.tag)
-    report_lock(runner, results, "lock, reset registers", True, MISSED_FALSE_LOCK)
+    if args.mu == "cycle":
+        results = lock_trials(runner, "lock_qpsk", seeds, args.tag)
+    else:
+        results = []
+        for mu in [int(m) for m in args.mu.split(",")]:
+            results += lock_trials(runner, "lock_qpsk", seeds, args.tag, mu=mu)
+    report_lock(runner, results, "lock, reset registers", MISSED_LOCK_TARGET)
 
 
 def command_onset(runner, args):
     results = lock_trials(runner, "onset_qpsk", [11], args.tag)
-    report_lock(runner, results, "noise then signal, reset registers", True)
+    report_lock(runner, results, "noise then signal, reset registers")
 
 
 def resolve(sent, received, modulation, ring):
@@ -263,8 +292,9 @@ def command_slip(runner, args):
                 back = np.nonzero(clock[after[0] + drop:])[0]
                 if back.size:
                     relock = drop + int(back[0])
-        if drop is None or drop > 2000:
-            runner.fail("slip carrier %d: CLOCK did not drop within 2000 symbols of the step" % carrier)
+        if drop is None or drop > CLOCK_DROP_LIMIT:
+            runner.fail("slip carrier %d: CLOCK did not drop within %d symbols of the step" %
+                        (carrier, CLOCK_DROP_LIMIT), MISSED_SLIP_LOCK)
         if drop is not None and (relock is None or relock - drop > LOCK_LIMIT):
             runner.fail("slip carrier %d: CLOCK did not return within %d symbols" % (carrier, LOCK_LIMIT),
                         MISSED_SLIP_LOCK)
@@ -291,12 +321,18 @@ def command_slip(runner, args):
                                                    drop, relock, " / ".join(rotations), seq_ok))
 
 
+def error_count(sent, received, modulation, ring):
+    errors, turn, _ = resolve(sent, received, modulation, ring)
+    return errors, turn
+
+
 def command_switch(runner, args):
     target = 2
+    changes = {str(target): {"modulation": "16apsk", "mu": 1}}
     plain = runner.generate("switch_apsk", "switch_qpsk")
-    apsk = runner.generate("switch_apsk", "switch_apsk16", changes={str(target): {"modulation": "16apsk"}})
+    apsk = runner.generate("switch_apsk", "switch_apsk16", changes=changes)
     samples = plain["samples_per_carrier"]
-    splice = samples // 2
+    splice = SWITCH_SPLICE
     base_q = os.path.join(runner.stim, "switch_qpsk-n%d" % CARRIERS)
     base_a = os.path.join(runner.stim, "switch_apsk16-n%d" % CARRIERS)
     words_q = np.fromfile(base_q + ".bin", dtype=">u4").reshape(samples, CARRIERS)
@@ -309,8 +345,11 @@ def command_switch(runner, args):
     with open(base_q + ".regs") as source, open(base + ".regs", "w") as sink:
         sink.write(source.read())
     params_a = apsk["carriers"][target]
-    ring = int(round(float(params_a["ring"]) * 256))
-    cfg = 0x01 | (3 << 1) | (1 << 3)
+    ring_value = float(params_a["ring"])
+    ring = int(round(ring_value * 256))
+
+    # QPSK with mu = 0 becomes 16-APSK with mu = 1, the setting of the carrier started fresh
+    cfg = 0x01 | (3 << 1)
     switch_at = splice * CARRIERS - 64
     _, beats = runner.simulate("carrier_switch", name,
                                ["+SWITCH_CARRIER=%d" % target, "+SWITCH_AT=%d" % switch_at,
@@ -321,7 +360,7 @@ def command_switch(runner, args):
     mods = field(words_target, 28, 2)
     switched = np.nonzero(mods == 3)[0]
     if switched.size == 0:
-        runner.fail("switch: no 16-APSK beat after the commit")
+        runner.fail("switch: no 16-APSK beat after the commit", MISSED_SWITCH)
         return
     first = int(switched[0])
     if np.any(mods[first:] != 3) or np.any(mods[:first] != 1):
@@ -345,24 +384,70 @@ def command_switch(runner, args):
         if wrong:
             runner.fail("switch: %d LLR%d signs disagree with HARD" % (wrong, b))
 
-    # bit errors while the held scale is in use, against the steady state
+    # symbol index of every switched beat, by the shift that explains the decisions best
     received = truth.hard_labels(design, "16apsk")
-    ring_value = float(params_a["ring"])
     best = None
     for shift in range(-3, 4):
         symbol_index = index[first] + np.arange(design.size - first) + shift
         count = int(np.count_nonzero(symbol_index <= last))
-        steady = np.arange(600, count)
-        sent = labels_for(params_a, symbol_index[steady])
-        errors, turn, table = resolve(sent, received[first + steady], "16apsk", ring_value)
+        tail = np.arange(max(0, count - 2000), count)
+        sent = labels_for(params_a, symbol_index[tail])
+        errors, turn, table = resolve(sent, received[first + tail], "16apsk", ring_value)
         if best is None or errors < best[0]:
-            best = (errors, turn, table, symbol_index[:count], steady)
-    errors, turn, table, symbol_index, steady = best
+            best = (errors, turn, table, symbol_index[:count])
+    _, turn, table, symbol_index = best
+    count = symbol_index.size
+
+    # reported lock after the switch, both bits held to the end of the lock window
+    print("switch: carrier %d, first 16-APSK symbol %d (symbol index %d), %d symbols observed after it" %
+          (target, first, symbol_index[0], count))
+    if count < LOCK_LIMIT + LOCK_HOLD:
+        runner.fail("switch: %d symbols after the switch, %d needed" % (count, LOCK_LIMIT + LOCK_HOLD))
+        return
+    span = design[first:first + LOCK_LIMIT + LOCK_HOLD]
+    locked = (field(span, 30, 1) & field(span, 31, 1)).astype(bool)
+    unlocked = np.nonzero(~locked)[0]
+    lock_time = 0 if unlocked.size == 0 else int(unlocked[-1]) + 1
+    print("switch: both lock bits held from symbol %d after the switch to symbol %d, %d symbols unlocked" %
+          (lock_time, LOCK_LIMIT + LOCK_HOLD, unlocked.size))
+    if lock_time > LOCK_LIMIT:
+        runner.fail("switch: carrier %d not locked within %d symbols of the switch" % (target, LOCK_LIMIT),
+                    MISSED_SWITCH)
+        lock_time = LOCK_LIMIT
+
+    # the fresh carrier is the model on the 16-APSK stream, over the same symbols
+    fresh_rows = runner.run_probe("switch_apsk16")[target]
+    fresh_timing, fresh_phase, fresh_index = truth.errors(params_a, fresh_rows)
+    fresh_inside = ((rolling_rms(fresh_timing, LOCK_WINDOW) <= TIMING_BOUND) &
+                    (rolling_rms(fresh_phase * 360.0, LOCK_WINDOW) <= PHASE_BOUND_DEG))
+    window = symbol_index[lock_time:]
+    fresh_keep = np.nonzero(np.isin(fresh_index, window))[0]
+    fresh_locked = field(fresh_rows["beat"][fresh_keep], 30, 1) & field(fresh_rows["beat"][fresh_keep], 31, 1)
+    print("switch: fresh carrier reports lock for %d of the %d compared symbols" %
+          (np.count_nonzero(fresh_locked), fresh_keep.size))
+    if not np.all(fresh_inside[fresh_keep]):
+        runner.fail("switch: fresh 16-APSK carrier outside the lock bounds for %d of the compared symbols" %
+                    np.count_nonzero(~fresh_inside[fresh_keep]))
+    switched_errors, switched_turn = error_count(labels_for(params_a, window), received[first + lock_time:first + count],
+                                                 "16apsk", ring_value)
+    fresh_errors, fresh_turn = error_count(labels_for(params_a, fresh_index[fresh_keep]),
+                                           truth.hard_labels(fresh_rows["beat"][fresh_keep], "16apsk"),
+                                           "16apsk", ring_value)
+    switched_rate = switched_errors / window.size
+    fresh_rate = fresh_errors / max(1, fresh_keep.size)
+    sigma = math.sqrt(window.size * fresh_rate * (1.0 - fresh_rate)) / window.size
+    print("switch: symbol error rate %.3e (%d of %d, rotation %d), fresh carrier %.3e (%d of %d, rotation %d), "
+          "sigma %.2e" % (switched_rate, switched_errors, window.size, switched_turn, fresh_rate, fresh_errors,
+                          fresh_keep.size, fresh_turn, sigma))
+    if abs(switched_rate - fresh_rate) > 3 * sigma:
+        runner.fail("switch: symbol error rate %.3e, fresh carrier %.3e, more than three sigma apart" %
+                    (switched_rate, fresh_rate), MISSED_SWITCH)
+
+    # bit errors while the held scale is in use, against the steady state
+    steady = np.arange(lock_time, count)
     held = np.arange(48, ESTIMATE_SYMBOLS)
     bits_sent = truth.bits_of(table[labels_for(params_a, symbol_index)], 4)
-    bits_seen = truth.bits_of(received[first:first + symbol_index.size], 4)
-    print("switch: first 16-APSK symbol %d, rotation %d, symbol error rate %.2e after 600 symbols" %
-          (first, turn, errors / steady.size))
+    bits_seen = truth.bits_of(received[first:first + count], 4)
     print("bit  held errors/bits  steady errors/bits")
     for b in range(4):
         held_errors = int(np.count_nonzero(bits_sent[held, b] != bits_seen[held, b]))
@@ -420,27 +505,39 @@ def command_estimator(runner, args):
             runner.fail(label + ": CSTATUS %x, carrier lock without acquisition expected" % status)
 
 
-def command_llr(runner, args):
-    name = "llr_all"
-    sidecar = runner.generate("llr_all", name)
-    _, beats = runner.simulate("carrier_stream", name)
-    probe = runner.run_probe(name)
-    runner.compare_beats(name, probe, beats)
-    used = {"bpsk": 1, "qpsk": 2, "8psk": 3, "16apsk": 4}
-    codes = {"bpsk": 0, "qpsk": 1, "8psk": 2, "16apsk": 3}
-    print("carrier modulation Es/N0  bit  errors/bits  median |LLR|  both signs")
+def llr_run(runner, case, per_carrier=True):
+    """Checks every carrier of one run and returns the sign error counts per bit for pooling."""
+    sidecar = runner.generate(case, case)
+    _, beats = runner.simulate("carrier_stream", case)
+    probe = runner.run_probe(case)
+    runner.compare_beats(case, probe, beats)
+    samples = sidecar["samples_per_carrier"]
+    words = np.fromfile(os.path.join(runner.stim, "%s-n%d.bin" % (case, CARRIERS)),
+                        dtype=">u4").reshape(samples, CARRIERS)
+    pooled = {}
+    print("carrier modulation  RING  mu Es/N0  bit  design  float  limit   bits  zero LLRs  median |LLR|  both signs")
     for carrier in range(CARRIERS):
         params = sidecar["carriers"][carrier]
         modulation = params["modulation"]
+        ring_code = int(round(float(params["ring"]) * 256))
         rows = probe[carrier]
         timing, phase, index = truth.errors(params, rows)
-        keep = np.nonzero((index <= symbols_in_stream(params, sidecar["samples_per_carrier"])) &
-                          (np.arange(index.size) >= 2000))[0]
+        inside = ((rolling_rms(timing, LOCK_WINDOW) <= TIMING_BOUND) &
+                  (rolling_rms(phase * 360.0, LOCK_WINDOW) <= PHASE_BOUND_DEG))
+        outside = np.nonzero(~inside & (index <= symbols_in_stream(params, samples)))[0]
+        settled = max(LLR_SKIP, 0 if outside.size == 0 else int(outside[-1]) + 1)
+        keep = np.nonzero((index <= symbols_in_stream(params, samples)) & (np.arange(index.size) >= settled))[0]
+        print("%s carrier %d: inside the lock bounds from symbol %d, %d symbols compared" %
+              (case, carrier, settled, keep.size))
+        if keep.size < LLR_MIN_SYMBOLS:
+            runner.fail("llr carrier %d: %d symbols inside the lock bounds, %d needed" %
+                        (carrier, keep.size, LLR_MIN_SYMBOLS), MISSED_APSK_SIGNS if modulation == "16apsk" else None)
+            continue
         design = rows["beat"][keep]
         llr = llr_fields(design)
         hard = field(design, 24, 4)
-        bits = used[modulation]
-        if np.any(field(design, 28, 2) != codes[modulation]):
+        bits = USED_BITS[modulation]
+        if np.any(field(design, 28, 2) != MOD_CODES[modulation]):
             runner.fail("llr carrier %d: MOD field wrong" % carrier)
         if np.any(llr[:, bits:] != 0) or np.any(hard >> bits):
             runner.fail("llr carrier %d: unused LLR or HARD bits set" % carrier)
@@ -448,22 +545,34 @@ def command_llr(runner, args):
         sent = labels_for(params, index[keep])
         _, turn, table = resolve(sent, received, modulation, float(params["ring"]))
         sent_bits = truth.bits_of(table[sent], bits)
+        reference = reference_sign_errors(params, words, carrier, index[keep])
+        group = pooled.setdefault((modulation, ring_code, float(params["esn0_db"])), [[0, 0, 0] for _ in range(bits)])
         for b in range(bits):
             bit = (hard >> b) & 1
             if np.any((llr[:, b] > 0) & (bit == 1)) or np.any((llr[:, b] < 0) & (bit == 0)):
                 runner.fail("llr carrier %d: LLR%d sign disagrees with HARD" % (carrier, b))
-            # positive favours 0, so the sign is checked against the transmitted bit
+
+            # positive favours 0, and a zero LLR counts by its hard bit
             wrong = int(np.count_nonzero(((llr[:, b] < 0) & (sent_bits[:, b] == 0)) |
-                                         ((llr[:, b] > 0) & (sent_bits[:, b] == 1))))
+                                         ((llr[:, b] > 0) & (sent_bits[:, b] == 1)) |
+                                         ((llr[:, b] == 0) & (bit != sent_bits[:, b]))))
+            zeros = int(np.count_nonzero(llr[:, b] == 0))
+            limit = three_sigma_limit(reference[b], keep.size)
             both = bool(np.any(llr[:, b] > 0) and np.any(llr[:, b] < 0))
             median = float(np.median(np.abs(llr[:, b])))
-            print("%7d %10s %5.1f  b%d %7d/%d %13.1f %11s" % (carrier, modulation, params["esn0_db"], b, wrong,
-                                                              keep.size, median, both))
+            print("%7d %10s 0x%03x %3d %5.1f  b%d %7d %6d %6.1f %6d %10d %13.1f %11s" % (
+                carrier, modulation, ring_code, int(params["mu"]), params["esn0_db"], b, wrong, reference[b],
+                limit, keep.size, zeros, median, both))
             if not both:
                 runner.fail("llr carrier %d: LLR%d never takes both signs" % (carrier, b))
-            if params["esn0_db"] >= 12 and wrong > 1e-3 * keep.size:
-                runner.fail("llr carrier %d: LLR%d sign wrong for %d of %d bits" % (carrier, b, wrong, keep.size),
-                            MISSED_APSK_SIGNS if modulation == "16apsk" and b == 0 else None)
+            if per_carrier and params["esn0_db"] >= SIGN_CHECK_ESN0 and wrong > limit:
+                runner.fail("llr carrier %d: LLR%d sign wrong for %d of %d bits, float receiver %d, limit %.1f" %
+                            (carrier, b, wrong, keep.size, reference[b], limit),
+                            MISSED_APSK_SIGNS if modulation == "16apsk" else None)
+            group[b][0] += wrong
+            group[b][1] += reference[b]
+            group[b][2] += keep.size
+
         # 2 SCALE (K / 2^14) A z / N is 8 Es/N0 for BPSK and 4 Es/N0 for QPSK at the points
         expected = (8.0 if modulation == "bpsk" else 4.0) * 10 ** (params["esn0_db"] / 10)
         if modulation in ("bpsk", "qpsk") and expected < 20:
@@ -471,9 +580,26 @@ def command_llr(runner, args):
             if not 0.75 * expected <= mean <= 1.25 * expected:
                 runner.fail("llr carrier %d: mean |LLR| %.1f, %.1f expected" % (carrier, mean, expected))
             print("        mean |LLR| %.1f, expected %.1f" % (mean, expected))
+    return pooled
 
 
-def reference_ser(params, words, carrier, skip, last):
+def command_llr(runner, args):
+    llr_run(runner, "llr_all")
+
+    # several 16-APSK carriers per ring ratio, so that the float receiver makes enough errors to compare
+    pooled = llr_run(runner, "llr_apsk", per_carrier=False)
+    print("modulation  RING Es/N0  bit  design  float  limit    bits")
+    for (modulation, ring_code, esn0), counts in sorted(pooled.items()):
+        for b, (wrong, reference, count) in enumerate(counts):
+            limit = three_sigma_limit(reference, count)
+            print("%10s 0x%03x %5.1f  b%d %7d %6d %6.1f %7d" % (modulation, ring_code, esn0, b, wrong, reference,
+                                                              limit, count))
+            if wrong > limit:
+                runner.fail("llr 16-APSK RING 0x%03x: LLR%d sign wrong for %d of %d bits, float receiver %d, "
+                            "limit %.1f" % (ring_code, b, wrong, count, reference, limit), MISSED_APSK_SIGNS)
+
+
+def ideal_values(params, words, carrier, symbols):
     """Float receiver with the 41 float taps, exact symbol times and the true carrier phase."""
     sys.path.insert(0, os.path.join(REPO, "rtl", "gen"))
     import pzl_coef_gen
@@ -484,7 +610,6 @@ def reference_ser(params, words, carrier, skip, last):
     taps = pzl_coef_gen.rrc_taps(float(params["rolloff"]), float(params["sps"]))
     filtered = np.convolve(samples, taps)[:samples.size]
     info = params["truth"]
-    symbols = np.arange(skip, last + 1)
     position = (symbols - info["time_of_sample0"]) / info["symbols_per_sample"] + 20.0
     base = np.floor(position).astype(np.int64)
     frac = position - base
@@ -495,11 +620,44 @@ def reference_ser(params, words, carrier, skip, last):
         distance = k - frac
         weight = np.sinc(distance) * np.interp(distance, np.arange(-half, half + 2) - 0.5, window)
         value += weight * filtered[np.clip(base + k, 0, filtered.size - 1)]
-    value *= np.exp(-2j * np.pi * truth.carrier_turns(params, symbols.astype(np.float64)))
+    return value * np.exp(-2j * np.pi * truth.carrier_turns(params, symbols.astype(np.float64)))
+
+
+def reference_ser(params, words, carrier, skip, last):
+    symbols = np.arange(skip, last + 1)
+    value = ideal_values(params, words, carrier, symbols)
     points = truth.constellation("8psk", 0)
     decided = np.argmin(np.abs(value[:, None] / np.abs(value[:, None]) - points[None, :]), axis=1)
-    sent = np.array(info["labels"])[symbols - info["first_symbol"]]
+    sent = labels_for(params, symbols)
     return int(np.count_nonzero(decided != sent)), symbols.size
+
+
+def reference_sign_errors(params, words, carrier, symbols):
+    """Wrong max-log LLR signs per bit of the float receiver on the given symbols."""
+    modulation = params["modulation"]
+    bits = USED_BITS[modulation]
+    points = truth.constellation(modulation, float(params["ring"]))
+    sent = labels_for(params, symbols)
+    value = ideal_values(params, words, carrier, symbols)
+
+    # the amplitude is the least-squares fit to the known symbols, so the receiver has ideal gain
+    reference = points[sent]
+    value = value * np.sum(np.abs(reference) ** 2) / np.real(np.sum(value * np.conj(reference)))
+
+    label_bits = truth.bits_of(np.arange(points.size), bits)
+    sent_bits = truth.bits_of(sent, bits)
+    distance = np.abs(value[:, None] - points[None, :]) ** 2
+    wrong = []
+    for b in range(bits):
+        llr = distance[:, label_bits[:, b] == 1].min(axis=1) - distance[:, label_bits[:, b] == 0].min(axis=1)
+        wrong.append(int(np.count_nonzero(((llr < 0) & (sent_bits[:, b] == 0)) | ((llr > 0) & (sent_bits[:, b] == 1)))))
+    return wrong
+
+
+def three_sigma_limit(reference_errors, count):
+    # a float receiver without errors is taken as one, so that the limit never collapses to zero
+    rate = max(reference_errors, 1) / count
+    return reference_errors + 3.0 * math.sqrt(count * rate * (1.0 - rate))
 
 
 def esn0_at(points, target):
@@ -573,6 +731,7 @@ def main():
     parser.add_argument("--probe", required=True)
     parser.add_argument("--seeds", default="1")
     parser.add_argument("--tag", default="run")
+    parser.add_argument("--mu", default="cycle", help="comma-separated mu values, one pass each, or cycle")
     parser.add_argument("--case", help="scenario of the loss measurement, loss_8psk unless given")
     args = parser.parse_args()
     runner = Runner(args)

@@ -26,7 +26,7 @@ tgt-carrier-build: $(CAR_DEPS)
 # built once before the tests run in parallel
 TEST_PREREQS += $(CAR_TB) $(CAR_PROBE)
 
-# checks inside make test, each on one core in well under a minute
+# checks inside make test, each on one core
 tgt-lock-short: $(CAR_DEPS)
 	$(CAR_PY) lock --seeds 1 --tag short
 
@@ -50,8 +50,9 @@ tgt-carrier-loss: $(CAR_DEPS)
 tgt-carrier-loss-mum1: $(CAR_DEPS)
 	$(CAR_PY) loss --case loss_8psk_mum1
 
+# 64 trials for each mu
 tgt-carrier-lock: $(CAR_DEPS)
-	$(CAR_PY) lock --seeds 1,2,3,4,5,6,7,8 --tag full
+	$(CAR_PY) lock --seeds 1,2,3,4,5,6,7,8 --mu 1,0,-1 --tag full
 
 tgt-carrier-onset: $(CAR_DEPS)
 	$(CAR_PY) onset
