@@ -873,6 +873,20 @@ without that one property.
    * - Target
      - Make target
      - Result
+   * - 8-PSK loss, 2.2 samples per symbol
+     - ``tgt-carrier-loss``
+     - Missed, 0.48 dB, without cycle slips. The design has 1.30 to 1.56
+       times the float receiver's symbol error rate
+   * - 8-PSK loss, 4 samples per symbol
+     - ``tgt-carrier-loss``
+     - Missed. The carrier at 14.25 dB slips 15 times (symbol error rate
+       9.7e-2), which voids the fit. The three carriers without slips have
+       1.07 to 1.18 times the float receiver's symbol error rate
+   * - Lock time
+     - ``tgt-carrier-lock``
+     - Missed. None of the 192 trials locks (64 for each mu), because
+       ``TLOCK`` is never set at roll-off 0.1 with the reset registers.
+       There is no false lock
    * - Lock time, seed 1
      - ``tgt-lock-short``
      - Missed. None of the 8 trials locks (three with mu = 1, three with
@@ -880,6 +894,10 @@ without that one property.
        second half of the run the true timing error is 0.012 to 0.055
        symbol rms and the phase error 1.7 to 2.2 degrees rms, and ``CLOCK``
        is set for 88% to 95% of the symbols. There is no false lock
+   * - Noise, then signal
+     - ``tgt-carrier-onset``
+     - Missed. None of the 8 trials locks after the onset, because
+       ``TLOCK`` is never set, and there is no false lock
    * - Modulation switch
      - ``tgt-switch``
      - Missed. Neighbours are identical and no LLR sign disagrees with
@@ -896,6 +914,12 @@ without that one property.
        carriers (the others after 8,539 and 10,560 symbols, and never).
        Every carrier has 38 to 200 false-lock symbols between the step and
        the fall of ``CLOCK``
+   * - Estimator readback
+     - ``tgt-estimator``
+     - Passed. At the last point ``ESN0`` is within 0.68 dB from 6 to
+       18 dB, ``FREQ`` within 4e-5 cycle per symbol, and ``CSTATUS`` shows
+       both locks without acquisition. The noise-only carrier reads
+       -10.3 dB and the all-zero carrier the held default
    * - LLRs, ``llr_all``
      - ``tgt-llr``
      - Missed on the 16-APSK carrier at 18 dB, which has 7 sign errors on

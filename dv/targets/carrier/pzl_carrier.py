@@ -360,7 +360,7 @@ def command_switch(runner, args):
     mods = field(words_target, 28, 2)
     switched = np.nonzero(mods == 3)[0]
     if switched.size == 0:
-        runner.fail("switch: no 16-APSK beat after the commit", MISSED_SWITCH)
+        runner.fail("switch: no 16-APSK beat after the commit")
         return
     first = int(switched[0])
     if np.any(mods[first:] != 3) or np.any(mods[:first] != 1):
