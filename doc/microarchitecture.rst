@@ -44,7 +44,7 @@ Units
      - mid sample, previous normalized sample, integrator, lock metric
    * - ``pzl_cpr``
      - Derotation, phase detector, PLL, frequency detector, carrier lock
-     - phase, frequency, acquisition state, lock metric
+     - phase, frequency, acquisition state, lock metric, active row
    * - ``pzl_demap``
      - Decisions, max-log LLRs, M2M4 estimator with ``pzl_sqrt`` and
        ``pzl_recip``
@@ -127,8 +127,9 @@ The detector returns each correction with ``target = scnt + L_T`` where
 interpolator input to the correction queue write must be at most 47 cycles
 (``6 * 8 - 1``). The interpolator keeps up to ``PZL_CORR_QUEUE`` = 4
 corrections per carrier and applies each at the NCO update of the sample
-whose count equals its target. The carrier loop reads its context word one cycle ahead of its token and
-writes it back 14 cycles after it, within ``2N - 2`` at ``N`` = 8.
+whose count equals its target. The carrier loop reads its context word and its active row one cycle ahead
+of its token. It writes the context word back 14 cycles after the token,
+within ``2N - 2`` at ``N`` = 8, and the active row in the token's own cycle.
 
 The budget is split as follows: at most 12 cycles from ``mf_valid`` to
 ``itp_valid``, at most 32 cycles from ``itp_valid`` of an on-time
@@ -311,7 +312,8 @@ The flat vector widths use ``N = NUM_CARRIERS`` and ``S = SLOT_W``.
      - in
      - As above
    * - ``ctx_shadow_cfg``, ``ctx_shadow_cloop[32N-1:0]``,
-       ``ctx_shadow_cacq[32N-1:0]``, ``ctx_direct_apply``, ``ctx_clock[31:0]``
+       ``ctx_shadow_cacq[32N-1:0]``, ``ctx_shadow_apsk[48N-1:0]``,
+       ``ctx_direct_apply``, ``ctx_clock[31:0]``
      - in
      - Configuration
    * - ``cpr_valid``, ``cpr_slot[S-1:0]``, ``cpr_first``, ``cpr_apply``,

@@ -91,8 +91,6 @@ module pzl_cpr #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  integer carrier;
-
   // input token
   wire                      valid_s0 = ted_valid;
   wire [        SLOT_W-1:0] slot_s0 = ted_slot;
@@ -103,72 +101,93 @@ module pzl_cpr #(
   wire [    PZL_DATA_W-1:0] x_q_s0 = ted_q;
   wire [PZL_LOCK_CFG_W-1:0] clock_cfg_s0 = ctx_clock[PZL_LOCK_CFG_W-1:0];
 
-  // active copy of the committed fields
-  reg [         MOD_W*NUM_CARRIERS-1:0] mod_active;
-  reg [PZL_CPR_GAIN_W*NUM_CARRIERS-1:0] gain_active;
-  reg [PZL_CPR_CACQ_W*NUM_CARRIERS-1:0] cacq_active;
+  // active fields, packed mod, gains and acquisition
+  localparam ACTIVE_W = MOD_W + PZL_CPR_GAIN_W + PZL_CPR_CACQ_W;
+  localparam [ACTIVE_W-1:0] ACTIVE_RESET = {CACQ_RESET, GAIN_RESET, MOD_RESET};
 
-  // shadow fields of the token's carrier, reserved bits dropped
+  wire                    load_s0;
+  wire                    load_valid_s0;
+  wire [      SLOT_W-1:0] load_slot_s0;
+  // owed is read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [         REG_W-1:0] shadow_cfg_s0;
+  wire [NUM_CARRIERS-1:0] owed;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [         MOD_W-1:0] shadow_mod_s0;
-  wire [PZL_CPR_GAIN_W-1:0] shadow_gain_s0;
-  wire [PZL_CPR_CACQ_W-1:0] shadow_cacq_s0;
-  wire [         MOD_W-1:0] mod_s0;
-  wire [PZL_CPR_GAIN_W-1:0] gain_s0;
-  wire [PZL_CPR_CACQ_W-1:0] cacq_s0;
-  wire                      load_s0;
 
-  assign shadow_cfg_s0 = ctx_shadow_cfg[slot_s0*REG_W+:REG_W];
-  assign shadow_mod_s0 = shadow_cfg_s0[PZL_CFG_MOD_LSB+:MOD_W];
-  assign shadow_gain_s0 = gain_fields(ctx_shadow_cloop[slot_s0*REG_W+:REG_W]);
-  assign shadow_cacq_s0 = cacq_fields(ctx_shadow_cacq[slot_s0*REG_W+:REG_W]);
-  assign load_s0 = valid_s0 && apply_s0;
-  assign mod_s0 = load_s0 ? shadow_mod_s0 : mod_active[slot_s0*MOD_W+:MOD_W];
-  assign gain_s0 = load_s0 ? shadow_gain_s0 : gain_active[slot_s0*PZL_CPR_GAIN_W+:PZL_CPR_GAIN_W];
-  assign cacq_s0 = load_s0 ? shadow_cacq_s0 : cacq_active[slot_s0*PZL_CPR_CACQ_W+:PZL_CPR_CACQ_W];
+  pzl_cfg_load #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_cfg_load (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctx_direct_apply(ctx_direct_apply),
+      .pre_valid       (ted_pre_valid),
+      .pre_slot        (ted_pre_slot),
+      .token_valid     (valid_s0),
+      .token_slot      (slot_s0),
+      .token_apply     (apply_s0),
+      .token_load      (load_s0),
+      .load_valid      (load_valid_s0),
+      .load_slot       (load_slot_s0),
+      .owed            (owed)
+  );
 
-  // active copy load
+  // shadow fields of the loaded carrier, reserved bits dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REG_W-1:0] shadow_cfg_s0 = ctx_shadow_cfg[load_slot_s0*REG_W+:REG_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ACTIVE_W-1:0] shadow_active_s0 = {
+    cacq_fields(ctx_shadow_cacq[load_slot_s0*REG_W+:REG_W]),
+    gain_fields(ctx_shadow_cloop[load_slot_s0*REG_W+:REG_W]),
+    shadow_cfg_s0[PZL_CFG_MOD_LSB+:MOD_W]
+  };
+
+  // active array, read one cycle ahead of s0 and written in s0
+  wire [ACTIVE_W-1:0] stored_active_s0;
+
+  pzl_ram_1r1w #(
+      .WIDTH(ACTIVE_W),
+      .DEPTH(NUM_CARRIERS)
+  ) u_active (
+      .clk    (clk),
+      .rd_en  (ted_pre_valid),
+      .rd_addr(ted_pre_slot),
+      .rd_data(stored_active_s0),
+      .wr_en  (load_valid_s0),
+      .wr_addr(load_slot_s0),
+      .wr_data(shadow_active_s0)
+  );
+
+  // a row that was never loaded reads as the reset values
+  reg [NUM_CARRIERS-1:0] active_written;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (carrier = 0; carrier < NUM_CARRIERS; carrier = carrier + 1) begin
-        mod_active[carrier*MOD_W+:MOD_W] <= MOD_RESET;
-        gain_active[carrier*PZL_CPR_GAIN_W+:PZL_CPR_GAIN_W] <= GAIN_RESET;
-        cacq_active[carrier*PZL_CPR_CACQ_W+:PZL_CPR_CACQ_W] <= CACQ_RESET;
-      end
-    end else begin
-      for (carrier = 0; carrier < NUM_CARRIERS; carrier = carrier + 1) begin
-        if (ctx_direct_apply[carrier]) begin
-          mod_active[carrier*MOD_W+:MOD_W] <=
-              ctx_shadow_cfg[carrier*REG_W+PZL_CFG_MOD_LSB+:MOD_W];
-          gain_active[carrier*PZL_CPR_GAIN_W+:PZL_CPR_GAIN_W] <=
-              gain_fields(ctx_shadow_cloop[carrier*REG_W+:REG_W]);
-          cacq_active[carrier*PZL_CPR_CACQ_W+:PZL_CPR_CACQ_W] <=
-              cacq_fields(ctx_shadow_cacq[carrier*REG_W+:REG_W]);
-        end else if (load_s0 && (slot_s0 == carrier[SLOT_W-1:0])) begin
-          mod_active[carrier*MOD_W+:MOD_W] <= shadow_mod_s0;
-          gain_active[carrier*PZL_CPR_GAIN_W+:PZL_CPR_GAIN_W] <= shadow_gain_s0;
-          cacq_active[carrier*PZL_CPR_CACQ_W+:PZL_CPR_CACQ_W] <= shadow_cacq_s0;
-        end
-      end
+      active_written <= {NUM_CARRIERS{1'b0}};
+    end else if (load_valid_s0) begin
+      active_written[load_slot_s0] <= 1'b1;
     end
   end
 
-  // apply report one cycle after the load
-  reg              applied_valid_s1;
+  wire [ACTIVE_W-1:0] active_s0 = load_s0 ? shadow_active_s0
+                                          : (active_written[slot_s0] ? stored_active_s0 : ACTIVE_RESET);
+  wire [MOD_W-1:0] mod_s0 = active_s0[0+:MOD_W];
+  wire [PZL_CPR_GAIN_W-1:0] gain_s0 = active_s0[MOD_W+:PZL_CPR_GAIN_W];
+  wire [PZL_CPR_CACQ_W-1:0] cacq_s0 = active_s0[MOD_W+PZL_CPR_GAIN_W+:PZL_CPR_CACQ_W];
+  wire marked_s0 = valid_s0 && apply_s0;
+
+  // apply report one cycle after a marked load
+  reg applied_valid_s1;
   reg [SLOT_W-1:0] applied_slot_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       applied_valid_s1 <= 1'b0;
     end else begin
-      applied_valid_s1 <= load_s0;
+      applied_valid_s1 <= marked_s0;
     end
   end
 
   always @(posedge clk) begin
-    if (load_s0) begin
+    if (marked_s0) begin
       applied_slot_s1 <= slot_s0;
     end
   end
@@ -313,10 +332,18 @@ module pzl_cpr #(
   reg signed [    PZL_DATA_W-1:0] x_q_s3;
 
   always @(posedge clk) begin
-    sine_s3   <= sine_negative_s2 ? -$signed({1'b0, sine_magnitude_s2}) : $signed({1'b0, sine_magnitude_s2});
-    cosine_s3 <= cosine_negative_s2 ? -$signed({1'b0, cosine_magnitude_s2}) : $signed({1'b0, cosine_magnitude_s2});
-    x_i_s3    <= x_i_s2;
-    x_q_s3    <= x_q_s2;
+    sine_s3 <= sine_negative_s2 ? -$signed(
+        {1'b0, sine_magnitude_s2}
+    ) : $signed(
+        {1'b0, sine_magnitude_s2}
+    );
+    cosine_s3 <= cosine_negative_s2 ? -$signed(
+        {1'b0, cosine_magnitude_s2}
+    ) : $signed(
+        {1'b0, cosine_magnitude_s2}
+    );
+    x_i_s3 <= x_i_s2;
+    x_q_s3 <= x_q_s2;
   end
 
   // s3: derotation products
@@ -349,9 +376,13 @@ module pzl_cpr #(
     begin
       half_steps = {sum[PZL_CPR_PROD_W-1], sum[PZL_CPR_PROD_W-1:PZL_CPR_ROUND_SHIFT-1]};
       rounded = (half_steps + 1) >>> 1;
-      if (rounded > $signed({{(PZL_CPR_HALF_W - PZL_DATA_W + 1) {1'b0}}, {(PZL_DATA_W - 1) {1'b1}}})) begin
+      if (rounded > $signed(
+              {{(PZL_CPR_HALF_W - PZL_DATA_W + 1) {1'b0}}, {(PZL_DATA_W - 1) {1'b1}}}
+          )) begin
         round_saturate = {1'b0, {(PZL_DATA_W - 1) {1'b1}}};
-      end else if (rounded < $signed({{(PZL_CPR_HALF_W - PZL_DATA_W + 1) {1'b1}}, {(PZL_DATA_W - 1) {1'b0}}})) begin
+      end else if (rounded < $signed(
+              {{(PZL_CPR_HALF_W - PZL_DATA_W + 1) {1'b1}}, {(PZL_DATA_W - 1) {1'b0}}}
+          )) begin
         round_saturate = {1'b1, {(PZL_DATA_W - 1) {1'b0}}};
       end else begin
         round_saturate = rounded[PZL_DATA_W-1:0];
@@ -408,13 +439,13 @@ module pzl_cpr #(
   assign cpr_pre_valid = valid_pipe[PZL_CPR_OUT_STAGE-1];
   assign cpr_pre_slot  = token_pipe[PZL_CPR_OUT_STAGE-1][TOKEN_W-1-:SLOT_W];
 
-  assign cpr_valid = valid_pipe[PZL_CPR_OUT_STAGE];
-  assign cpr_slot  = token_s13[TOKEN_W-1-:SLOT_W];
-  assign cpr_first = token_s13[2];
-  assign cpr_apply = token_s13[1];
-  assign cpr_tlock = token_s13[0];
-  assign cpr_clock = clock_s13;
-  assign cpr_i     = z_i_pipe[PZL_CPR_OUT_STAGE];
-  assign cpr_q     = z_q_pipe[PZL_CPR_OUT_STAGE];
+  assign cpr_valid     = valid_pipe[PZL_CPR_OUT_STAGE];
+  assign cpr_slot      = token_s13[TOKEN_W-1-:SLOT_W];
+  assign cpr_first     = token_s13[2];
+  assign cpr_apply     = token_s13[1];
+  assign cpr_tlock     = token_s13[0];
+  assign cpr_clock     = clock_s13;
+  assign cpr_i         = z_i_pipe[PZL_CPR_OUT_STAGE];
+  assign cpr_q         = z_q_pipe[PZL_CPR_OUT_STAGE];
 
 endmodule

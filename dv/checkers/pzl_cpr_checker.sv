@@ -26,7 +26,11 @@ module pzl_cpr_checker #(
     input logic write_s14,
     input logic [$clog2(NUM_CARRIERS)-1:0] slot_s14,
     input logic write_s15,
-    input logic [$clog2(NUM_CARRIERS)-1:0] slot_s15
+    input logic [$clog2(NUM_CARRIERS)-1:0] slot_s15,
+    input logic [NUM_CARRIERS-1:0] ctx_direct_apply,
+    input logic [NUM_CARRIERS-1:0] owed,
+    input logic load_valid_s0,
+    input logic [$clog2(NUM_CARRIERS)-1:0] load_slot_s0
 );
 
   `include "pzl_defs.vh"
@@ -165,6 +169,22 @@ module pzl_cpr_checker #(
     |=> cpr_lock[$past(slot_s15)] == $past(cpr_clock, CLOCK_TO_READBACK))
   else $error("pzl_cpr: carrier %0d lock readback differs from its token", $past(slot_s15));
 
+  // active array: no row is written and read in one cycle
+  pzl_cpr_active_tile_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(ted_pre_valid && load_valid_s0 && ted_pre_slot == load_slot_s0))
+  else $error("pzl_cpr: active row %0d written and read in one cycle", load_slot_s0);
+
+  // a direct apply keeps the commit pending for 2N cycles, and every owed row must be loaded by then
+  localparam LOAD_LAG = 2 * NUM_CARRIERS;
+
+  for (genvar index = 0; index < NUM_CARRIERS; index++) begin : g_owed
+    pzl_cpr_owed_within_lag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_direct_apply[index] |-> ##(LOAD_LAG + 1) !owed[index])
+    else $error("pzl_cpr: carrier %0d still owes its active row when pending clears", index);
+  end
+
 endmodule
 
 bind pzl_cpr pzl_cpr_checker #(
@@ -195,5 +215,9 @@ bind pzl_cpr pzl_cpr_checker #(
     .write_s14        (write_s14),
     .slot_s14         (slot_s14),
     .write_s15        (write_s15),
-    .slot_s15         (slot_s15)
+    .slot_s15         (slot_s15),
+    .ctx_direct_apply (ctx_direct_apply),
+    .owed             (owed),
+    .load_valid_s0    (load_valid_s0),
+    .load_slot_s0     (load_slot_s0)
 );

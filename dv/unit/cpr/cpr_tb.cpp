@@ -15,6 +15,7 @@ namespace {
 constexpr int kCarriers = 8;
 constexpr int kLatency = 13;
 constexpr int kSpacing = 2 * kCarriers;
+constexpr uint64_t kLoadLag = 2 * kCarriers;
 constexpr uint32_t kCloopReset = 0x0DA806C4;
 constexpr uint32_t kCacqReset = 0x00890A80;
 constexpr uint32_t kCacqBypass = 0x00890A00;
@@ -146,13 +147,16 @@ class Bench {
       top_->ctx_clock = clock_reg_;
     }
 
-    // direct apply to a carrier with no token in flight
+    // direct apply to a carrier with no token in flight. Its shadows then stay put and it takes no
+    // marked apply for 2N cycles, as pzl_ctx keeps the commit pending while the units load owed rows.
     int direct = -1;
     if (random_config && (rng_() % 3000) == 0) {
       int candidate = static_cast<int>(rng_() % kCarriers);
-      if (static_cast<int64_t>(cycle_) - last_token_[candidate] > kLatency + 1 && candidate != slot) {
+      if (static_cast<int64_t>(cycle_) - last_token_[candidate] > kLatency + 1 && candidate != slot &&
+          cycle_ >= load_window_end_[candidate]) {
         randomize_shadow(candidate);
         direct = candidate;
+        load_window_end_[candidate] = cycle_ + kLoadLag + 1;
         top_->ctx_direct_apply = 1u << candidate;
         needs_first_[candidate] = (rng_() % 2) == 0;
       }
@@ -164,7 +168,7 @@ class Bench {
       int16_t x_i = 0;
       int16_t x_q = 0;
       symbol(slot, &x_i, &x_q);
-      bool apply = random_config && (rng_() % 300) == 0;
+      bool apply = random_config && cycle_ >= load_window_end_[slot] && (rng_() % 300) == 0;
       if (apply) randomize_shadow(slot);
       bool first = needs_first_[slot] || (random_config && (rng_() % 5000) == 0);
       needs_first_[slot] = false;
@@ -306,6 +310,7 @@ class Bench {
     top_->ctx_direct_apply = (1u << kCarriers) - 1;
     top_->eval();
     for (int slot = 0; slot < kCarriers; ++slot) {
+      load_window_end_[slot] = cycle_ + kLoadLag + 1;
       ref_.load(slot, shadow_cfg_[slot], shadow_cloop_[slot], shadow_cacq_[slot]);
     }
     check_output();
@@ -341,6 +346,7 @@ class Bench {
   uint32_t clock_reg_;
   int64_t last_token_[kCarriers];
   uint64_t quiet_until_[kCarriers] = {};
+  uint64_t load_window_end_[kCarriers] = {};
   bool enabled_[kCarriers] = {};
   bool needs_first_[kCarriers] = {};
   Signal signals_[kCarriers];

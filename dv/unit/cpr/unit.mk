@@ -4,6 +4,7 @@ CPR_TEST_CARRIERS := 8
 CPR_TEST_SOURCES := \
 	rtl/pzl_clock_gate.v \
 	rtl/pzl_ram_1r1w.v \
+	rtl/pzl_cfg_load.v \
 	rtl/pzl_cpr_detect.v \
 	rtl/pzl_cpr_loop.v \
 	rtl/pzl_cpr.v \
