@@ -15,6 +15,7 @@ module pzl_cpr #(
     input  wire [     32*NUM_CARRIERS-1:0] ctx_shadow_cfg,
     input  wire [     32*NUM_CARRIERS-1:0] ctx_shadow_cloop,
     input  wire [     32*NUM_CARRIERS-1:0] ctx_shadow_cacq,
+    // only the radii of the APSK word are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [     48*NUM_CARRIERS-1:0] ctx_shadow_apsk,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -43,6 +44,8 @@ module pzl_cpr #(
   `include "pzl_defs.vh"
   `include "pzl_unit_defaults.vh"
   `include "pzl_cpr_defs.vh"
+  `include "pzl_ctx_defs.vh"
+  `include "pzl_demap_defs.vh"
   `include "pzl_sine_table.vh"
 
   localparam SLOT_W = $clog2(NUM_CARRIERS);
@@ -63,6 +66,9 @@ module pzl_cpr #(
     PZL_CACQ_RESET[PZL_CACQ_FLL_MANT_LSB+:PZL_GAIN_MANT_W]
   };
   localparam [MOD_W-1:0] MOD_RESET = PZL_CFG_RESET[PZL_CFG_MOD_LSB+:MOD_W];
+  localparam [PZL_CPR_RING_SUM_W-1:0] RING_SUM_RESET =
+      PZL_CTX_APSK_RESET[PZL_DMP_R1_LSB+:PZL_DMP_CONST_W]
+      + PZL_CTX_APSK_RESET[PZL_DMP_R2_LSB+:PZL_DMP_CONST_W];
 
   // reserved bits of CACQ and CLOOP are dropped
   /* verilator lint_off UNUSEDSIGNAL */
@@ -102,8 +108,8 @@ module pzl_cpr #(
   wire [PZL_LOCK_CFG_W-1:0] clock_cfg_s0 = ctx_clock[PZL_LOCK_CFG_W-1:0];
 
   // active fields, packed mod, gains and acquisition
-  localparam ACTIVE_W = MOD_W + PZL_CPR_GAIN_W + PZL_CPR_CACQ_W;
-  localparam [ACTIVE_W-1:0] ACTIVE_RESET = {CACQ_RESET, GAIN_RESET, MOD_RESET};
+  localparam ACTIVE_W = MOD_W + PZL_CPR_GAIN_W + PZL_CPR_CACQ_W + PZL_CPR_RING_SUM_W;
+  localparam [ACTIVE_W-1:0] ACTIVE_RESET = {RING_SUM_RESET, CACQ_RESET, GAIN_RESET, MOD_RESET};
 
   wire                    load_s0;
   wire                    load_valid_s0;
@@ -134,7 +140,11 @@ module pzl_cpr #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [REG_W-1:0] shadow_cfg_s0 = ctx_shadow_cfg[load_slot_s0*REG_W+:REG_W];
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [PZL_DMP_APSK_W-1:0] shadow_apsk_s0 = ctx_shadow_apsk[load_slot_s0*PZL_DMP_APSK_W+:PZL_DMP_APSK_W];
+  wire [PZL_CPR_RING_SUM_W-1:0] shadow_ring_sum_s0 = shadow_apsk_s0[PZL_DMP_R1_LSB+:PZL_DMP_CONST_W]
+                                                    + shadow_apsk_s0[PZL_DMP_R2_LSB+:PZL_DMP_CONST_W];
   wire [ACTIVE_W-1:0] shadow_active_s0 = {
+    shadow_ring_sum_s0,
     cacq_fields(ctx_shadow_cacq[load_slot_s0*REG_W+:REG_W]),
     gain_fields(ctx_shadow_cloop[load_slot_s0*REG_W+:REG_W]),
     shadow_cfg_s0[PZL_CFG_MOD_LSB+:MOD_W]
@@ -172,6 +182,7 @@ module pzl_cpr #(
   wire [MOD_W-1:0] mod_s0 = active_s0[0+:MOD_W];
   wire [PZL_CPR_GAIN_W-1:0] gain_s0 = active_s0[MOD_W+:PZL_CPR_GAIN_W];
   wire [PZL_CPR_CACQ_W-1:0] cacq_s0 = active_s0[MOD_W+PZL_CPR_GAIN_W+:PZL_CPR_CACQ_W];
+  wire [PZL_CPR_RING_SUM_W-1:0] ring_sum_s0 = active_s0[ACTIVE_W-1-:PZL_CPR_RING_SUM_W];
   wire marked_s0 = valid_s0 && apply_s0;
 
   // apply report one cycle after a marked load
@@ -196,14 +207,15 @@ module pzl_cpr #(
   assign cpr_applied_slot  = applied_slot_s1;
 
   // token and configuration of s1
-  reg                      valid_s1;
-  reg [       TOKEN_W-1:0] token_s1;
-  reg [         MOD_W-1:0] mod_s1;
-  reg [PZL_CPR_GAIN_W-1:0] gain_s1;
-  reg [PZL_CPR_CACQ_W-1:0] cacq_s1;
-  reg [PZL_LOCK_CFG_W-1:0] clock_cfg_s1;
-  reg [    PZL_DATA_W-1:0] x_i_s1;
-  reg [    PZL_DATA_W-1:0] x_q_s1;
+  reg                          valid_s1;
+  reg [           TOKEN_W-1:0] token_s1;
+  reg [             MOD_W-1:0] mod_s1;
+  reg [    PZL_CPR_GAIN_W-1:0] gain_s1;
+  reg [    PZL_CPR_CACQ_W-1:0] cacq_s1;
+  reg [PZL_CPR_RING_SUM_W-1:0] ring_sum_s1;
+  reg [    PZL_LOCK_CFG_W-1:0] clock_cfg_s1;
+  reg [        PZL_DATA_W-1:0] x_i_s1;
+  reg [        PZL_DATA_W-1:0] x_q_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,6 +231,7 @@ module pzl_cpr #(
       mod_s1       <= mod_s0;
       gain_s1      <= gain_s0;
       cacq_s1      <= cacq_s0;
+      ring_sum_s1  <= ring_sum_s0;
       clock_cfg_s1 <= clock_cfg_s0;
       x_i_s1       <= x_i_s0;
       x_q_s1       <= x_q_s0;
@@ -416,6 +429,7 @@ module pzl_cpr #(
   pzl_cpr_detect u_detect (
       .clk         (clk),
       .mod_s1      (mod_s1),
+      .ring_sum_s1 (ring_sum_s1),
       .clock_cfg_s1(clock_cfg_s1),
       .metric_s1   (metric_s1),
       .lock_s1     (lock_s1),

@@ -1,6 +1,7 @@
 module pzl_cpr_detect (
     clk,
     mod_s1,
+    ring_sum_s1,
     clock_cfg_s1,
     metric_s1,
     lock_s1,
@@ -41,6 +42,7 @@ module pzl_cpr_detect (
   input wire clk;
 
   input wire [MOD_W-1:0] mod_s1;
+  input wire [PZL_CPR_RING_SUM_W-1:0] ring_sum_s1;
   input wire [PZL_LOCK_CFG_W-1:0] clock_cfg_s1;
   input wire signed [PZL_CPR_METRIC_W-1:0] metric_s1;
   input wire lock_s1;
@@ -59,6 +61,7 @@ module pzl_cpr_detect (
 
   // carried fields
   reg [MOD_W-1:0] mod_pipe[2:PZL_CPR_DECIDE_STAGE];
+  reg [PZL_CPR_RING_SUM_W-1:0] ring_sum_pipe[2:7];
   reg lock_pipe[2:PZL_CPR_LOCK_STAGE];
   reg [PZL_CPR_ERR_W-1:0] prev_i_pipe[2:PZL_CPR_LOCK_STAGE];
   reg [PZL_CPR_ERR_W-1:0] prev_q_pipe[2:PZL_CPR_LOCK_STAGE];
@@ -67,12 +70,16 @@ module pzl_cpr_detect (
   always @(posedge clk) begin : carried_fields
     integer stage;
     mod_pipe[2]       <= mod_s1;
+    ring_sum_pipe[2]  <= ring_sum_s1;
     lock_pipe[2]      <= lock_s1;
     prev_i_pipe[2]    <= prev_i_s1;
     prev_q_pipe[2]    <= prev_q_s1;
     threshold_pipe[2] <= clock_cfg_s1[PZL_LOCK_ON_LSB+:2*PZL_LOCK_FIELD_W];
     for (stage = 3; stage <= PZL_CPR_DECIDE_STAGE; stage = stage + 1) begin
       mod_pipe[stage] <= mod_pipe[stage-1];
+    end
+    for (stage = 3; stage <= 7; stage = stage + 1) begin
+      ring_sum_pipe[stage] <= ring_sum_pipe[stage-1];
     end
     for (stage = 3; stage <= PZL_CPR_LOCK_STAGE; stage = stage + 1) begin
       lock_pipe[stage]      <= lock_pipe[stage-1];
@@ -156,6 +163,7 @@ module pzl_cpr_detect (
   reg [PZL_CPR_ABS_W-1:0] low_s8;
   reg i_dominant_s8;
   reg [PZL_CPR_POWER_W-1:0] power_s8;
+  reg [PZL_CPR_RING_SQUARE_W-1:0] ring_square_s8;
   reg [PRODUCT_W-1:0] point_i_pipe[8:PZL_CPR_DECIDE_STAGE+1][POINT_ONE:POINT_SIN15];
   reg [PRODUCT_W-1:0] point_q_pipe[8:PZL_CPR_DECIDE_STAGE+1][POINT_ONE:POINT_SIN15];
 
@@ -165,6 +173,7 @@ module pzl_cpr_detect (
     low_s8                       <= (abs_i_s7 >= abs_q_s7) ? abs_q_s7 : abs_i_s7;
     i_dominant_s8                <= abs_i_s7 >= abs_q_s7;
     power_s8                     <= square_i_s7 + square_q_s7;
+    ring_square_s8               <= ring_sum_pipe[7] * ring_sum_pipe[7];
     point_i_pipe[8][POINT_ONE]   <= abs_i_s7 * PZL_CPR_POINT_ONE;
     point_i_pipe[8][POINT_COS45] <= abs_i_s7 * PZL_CPR_POINT_COS45;
     point_i_pipe[8][POINT_COS15] <= abs_i_s7 * PZL_CPR_POINT_COS15;
@@ -206,7 +215,7 @@ module pzl_cpr_detect (
     sector_171_s9 <= high_s8 * PZL_CPR_SECTOR_171;
     sector_196_s9 <= high_s8 * PZL_CPR_SECTOR_196;
     i_dominant_s9 <= i_dominant_s8;
-    outer_s9      <= power_s8 >= PZL_CPR_RING_THRESHOLD;
+    outer_s9      <= {power_s8, {PZL_CPR_RING_SHIFT{1'b0}}} >= {2'b00, ring_square_s8};
     weak_s9       <= power_s8 < PZL_CPR_WEAK_THRESHOLD;
   end
 
@@ -355,7 +364,23 @@ module pzl_cpr_detect (
                                                      : (metric_next_s11 >= lock_on_level_s11);
 
   // phase error, inner ring weighted up so that the outer ring alone cannot hold a 30 degree lock
-  wire signed [PZL_CPR_ERR_W-1:0] inner_error_s11 = y_q_s11 <<< PZL_CPR_INNER_SHIFT;
+  localparam INNER_W = PZL_CPR_ERR_W + PZL_CPR_INNER_SHIFT;
+  localparam signed [INNER_W-1:0] INNER_MAX = (1 <<< (PZL_CPR_ERR_W - 1)) - 1;
+  localparam signed [INNER_W-1:0] INNER_MIN = -(1 <<< (PZL_CPR_ERR_W - 1));
+
+  wire signed [INNER_W-1:0] inner_wide_s11 = {y_q_s11, {PZL_CPR_INNER_SHIFT{1'b0}}};
+  reg signed [PZL_CPR_ERR_W-1:0] inner_error_s11;
+
+  always @(*) begin
+    if (inner_wide_s11 > INNER_MAX) begin
+      inner_error_s11 = INNER_MAX[PZL_CPR_ERR_W-1:0];
+    end else if (inner_wide_s11 < INNER_MIN) begin
+      inner_error_s11 = INNER_MIN[PZL_CPR_ERR_W-1:0];
+    end else begin
+      inner_error_s11 = inner_wide_s11[PZL_CPR_ERR_W-1:0];
+    end
+  end
+
   wire frequency_use_s11 = detect_s11 && !weak_s11;
 
   assign error_s11 = weak_s11 ? {PZL_CPR_ERR_W{1'b0}} : (detect_s11 ? y_q_s11 : inner_error_s11);

@@ -6,7 +6,7 @@ localparam PZL_CPR_FREQ_W   = 32;
 localparam PZL_CPR_METRIC_W = 18;
 localparam PZL_CPR_COUNT_W  = 16;
 
-// active copy, packed gain and acquisition fields
+// active row, packed gain and acquisition fields
 localparam PZL_CPR_GAIN_W     = 2 * (PZL_GAIN_MANT_W + PZL_GAIN_SHIFT_W);
 localparam PZL_CPR_INTERVAL_W = 4;
 localparam PZL_CPR_CACQ_W     = PZL_GAIN_MANT_W + PZL_GAIN_SHIFT_W + 2 * PZL_CPR_INTERVAL_W;
@@ -34,7 +34,9 @@ localparam PZL_CPR_POINT_COS45   = 11585;
 localparam PZL_CPR_POINT_COS15   = 15826;
 localparam PZL_CPR_POINT_SIN15   = 4240;
 localparam PZL_CPR_POWER_W       = 2 * PZL_DATA_W;
-localparam [PZL_CPR_POWER_W-1:0] PZL_CPR_RING_THRESHOLD = 32'd37748736;
+localparam PZL_CPR_RING_SUM_W    = 17;
+localparam PZL_CPR_RING_SQUARE_W = 2 * PZL_CPR_RING_SUM_W;
+localparam PZL_CPR_RING_SHIFT    = 4;
 localparam [PZL_CPR_POWER_W-1:0] PZL_CPR_WEAK_THRESHOLD = 32'd1048576;
 
 // stripped symbol, phase and frequency detectors, loop filter

@@ -33,22 +33,29 @@ class CprRef {
     uint32_t mod = 1;
     uint32_t cloop = 0;
     uint32_t cacq = 0;
+    int64_t ring_sum = 0;
   };
 
-  CprRef(int num_carriers, uint32_t cloop_reset, uint32_t cacq_reset) : carriers_(num_carriers) {
+  CprRef(int num_carriers, uint32_t cloop_reset, uint32_t cacq_reset, uint64_t apsk_reset)
+      : carriers_(num_carriers) {
     for (auto& carrier : carriers_) {
       carrier.cloop = cloop_reset;
       carrier.cacq = cacq_reset;
+      carrier.ring_sum = ring_sum(apsk_reset);
     }
     for (int index = 0; index < 1024; ++index) {
       table_[index] = static_cast<int>(std::floor(32767.0 * std::sin(2.0 * M_PI * (index + 0.5) / 4096.0) + 0.5));
     }
   }
 
-  void load(int slot, uint32_t cfg, uint32_t cloop, uint32_t cacq) {
+  // R1 in APSK[15:0], R2 in APSK[31:16]
+  static int64_t ring_sum(uint64_t apsk) { return static_cast<int64_t>(apsk & 0xFFFF) + ((apsk >> 16) & 0xFFFF); }
+
+  void load(int slot, uint32_t cfg, uint32_t cloop, uint32_t cacq, uint64_t apsk) {
     carriers_[slot].mod = (cfg >> 1) & 3;
     carriers_[slot].cloop = cloop;
     carriers_[slot].cacq = cacq;
+    carriers_[slot].ring_sum = ring_sum(apsk);
   }
 
   const Carrier& carrier(int slot) const { return carriers_[slot]; }
@@ -117,7 +124,7 @@ class CprRef {
     const bool i_dominant = abs_i >= abs_q;
     auto sector = [&](int64_t k) { return 256 * low >= k * high; };
     const int64_t power = static_cast<int64_t>(out.z_i) * out.z_i + static_cast<int64_t>(out.z_q) * out.z_q;
-    const bool outer = power >= 37748736;
+    const bool outer = 16 * power >= state.ring_sum * state.ring_sum;
 
     // decision magnitudes and vote
     int64_t c = 0;
@@ -174,7 +181,7 @@ class CprRef {
     // stripped symbol and phase error
     const int64_t strip_i = floor_shift(abs_i * c + abs_q * s, 14);
     const int64_t strip_q = floor_shift(sign_i * sign_q * (abs_q * c - abs_i * s), 14);
-    const int64_t error = weak ? 0 : (detect ? strip_q : strip_q * (int64_t{1} << kInnerShift));
+    const int64_t error = weak ? 0 : (detect ? strip_q : sat(strip_q * (int64_t{1} << kInnerShift), 18));
     const bool fd_use = detect && !weak;
     const int64_t y_i = fd_use ? strip_i : 0;
     const int64_t y_q = fd_use ? strip_q : 0;

@@ -20,6 +20,8 @@ constexpr uint32_t kCloopReset = 0x0DA806C4;
 constexpr uint32_t kCacqReset = 0x00890A80;
 constexpr uint32_t kCacqBypass = 0x00890A00;
 constexpr uint32_t kClockReset = 0x00083050;
+constexpr uint64_t kApskReset = 0x53D6486E1967ull;
+constexpr double kDefaultRatio = 2.85;
 constexpr double kNominal = 8192.0;
 constexpr uint64_t kReadbackDelay = 3;
 
@@ -42,16 +44,27 @@ struct Signal {
   double noise = 0.0;
   bool raw = false;
   int mod = 1;
+  double ratio = kDefaultRatio;
 };
+
+// 16-APSK radii of a ring ratio as the ring ratio unit derives them, Q2.14. The k_a word is not
+// read by the carrier loop and is left at zero.
+uint64_t apsk_word(double ratio) {
+  const double inner = 2.0 / std::sqrt(1.0 + 3.0 * ratio * ratio);
+  const uint64_t r1 = static_cast<uint64_t>(std::lround(inner * 16384.0));
+  const uint64_t r2 = static_cast<uint64_t>(std::lround(inner * ratio * 16384.0));
+  return r1 | (r2 << 16);
+}
 
 class Bench {
  public:
-  explicit Bench(uint32_t seed) : rng_(seed), ref_(kCarriers, kCloopReset, kCacqReset) {
+  explicit Bench(uint32_t seed) : rng_(seed), ref_(kCarriers, kCloopReset, kCacqReset, kApskReset) {
     top_ = new Vpzl_cpr;
     for (int slot = 0; slot < kCarriers; ++slot) {
       shadow_cfg_[slot] = 0x22;
       shadow_cloop_[slot] = kCloopReset;
       shadow_cacq_[slot] = kCacqReset;
+      shadow_apsk_[slot] = kApskReset;
       last_token_[slot] = -1000;
     }
     clock_reg_ = kClockReset;
@@ -83,12 +96,23 @@ class Bench {
     top_->ted_q = 0;
     top_->ted_tlock = 0;
     top_->ctx_direct_apply = 0;
+    drive_shadows();
+    top_->ctx_clock = clock_reg_;
+  }
+
+  void drive_shadows() {
     for (int slot = 0; slot < kCarriers; ++slot) {
       top_->ctx_shadow_cfg[slot] = shadow_cfg_[slot];
       top_->ctx_shadow_cloop[slot] = shadow_cloop_[slot];
       top_->ctx_shadow_cacq[slot] = shadow_cacq_[slot];
     }
-    top_->ctx_clock = clock_reg_;
+    for (int word = 0; word < kCarriers * 48 / 32; ++word) top_->ctx_shadow_apsk[word] = 0;
+    for (int slot = 0; slot < kCarriers; ++slot) {
+      for (int bit = 0; bit < 48; ++bit) {
+        const int index = slot * 48 + bit;
+        if ((shadow_apsk_[slot] >> bit) & 1) top_->ctx_shadow_apsk[index / 32] |= 1u << (index % 32);
+      }
+    }
   }
 
   void edge() {
@@ -119,8 +143,8 @@ class Bench {
     double radius = 1.0;
     double angle = offset + 2.0 * M_PI * point / order;
     if (signal.mod == 3) {
-      // 4+12 APSK at unit energy, ring ratio 2.85
-      const double ratio = 2.85;
+      // 4+12 APSK at unit energy
+      const double ratio = signal.ratio;
       const double inner = 2.0 / std::sqrt(1.0 + 3.0 * ratio * ratio);
       if (point < 4) {
         radius = inner;
@@ -187,17 +211,14 @@ class Bench {
                     static_cast<int64_t>(cycle_ + 1) - last_token_[next_slot] >= kSpacing && (rng_() % 8) != 0;
     top_->ted_pre_valid = planned_send_;
     top_->ted_pre_slot = next_slot;
-    for (int shadow_slot = 0; shadow_slot < kCarriers; ++shadow_slot) {
-      top_->ctx_shadow_cfg[shadow_slot] = shadow_cfg_[shadow_slot];
-      top_->ctx_shadow_cloop[shadow_slot] = shadow_cloop_[shadow_slot];
-      top_->ctx_shadow_cacq[shadow_slot] = shadow_cacq_[shadow_slot];
-    }
+    drive_shadows();
     top_->eval();
 
     // token of the previous cycle is in s0 now and reads the shadows
     if (pending_valid_) {
       if (pending_apply_) {
-        ref_.load(pending_slot_, shadow_cfg_[pending_slot_], shadow_cloop_[pending_slot_], shadow_cacq_[pending_slot_]);
+        ref_.load(pending_slot_, shadow_cfg_[pending_slot_], shadow_cloop_[pending_slot_], shadow_cacq_[pending_slot_],
+                  shadow_apsk_[pending_slot_]);
       }
       Expected expected;
       expected.due = cycle_ - 1 + kLatency;
@@ -215,7 +236,7 @@ class Bench {
       }
     }
     if (direct >= 0) {
-      ref_.load(direct, shadow_cfg_[direct], shadow_cloop_[direct], shadow_cacq_[direct]);
+      ref_.load(direct, shadow_cfg_[direct], shadow_cloop_[direct], shadow_cacq_[direct], shadow_apsk_[direct]);
     }
     check_output();
 
@@ -285,6 +306,14 @@ class Bench {
     }
     shadow_cacq_[slot] = rng_() & 0x00FF1FFF;
     signals_[slot].mod = mod;
+    // a ratio between the limits of EN 302 307-1, or any pair of radii
+    if (rng_() % 4 != 0) {
+      signals_[slot].ratio = 2.57 + 0.58 * (rng_() % 1000) / 1000.0;
+      shadow_apsk_[slot] = apsk_word(signals_[slot].ratio) | (static_cast<uint64_t>(rng_() & 0xFFFF) << 32);
+    } else {
+      shadow_apsk_[slot] = (static_cast<uint64_t>(rng_()) << 16) ^ rng_();
+      shadow_apsk_[slot] &= 0xFFFFFFFFFFFFull;
+    }
   }
 
   void fail(const char* what) {
@@ -298,10 +327,11 @@ class Bench {
     needs_first_[slot] = true;
   }
 
-  void set_shadow(int slot, uint32_t cfg, uint32_t cloop, uint32_t cacq) {
+  void set_shadow(int slot, uint32_t cfg, uint32_t cloop, uint32_t cacq, uint64_t apsk = apsk_word(kDefaultRatio)) {
     shadow_cfg_[slot] = cfg;
     shadow_cloop_[slot] = cloop;
     shadow_cacq_[slot] = cacq;
+    shadow_apsk_[slot] = apsk;
     top_->ctx_direct_apply = 0;
   }
 
@@ -311,7 +341,7 @@ class Bench {
     top_->eval();
     for (int slot = 0; slot < kCarriers; ++slot) {
       load_window_end_[slot] = cycle_ + kLoadLag + 1;
-      ref_.load(slot, shadow_cfg_[slot], shadow_cloop_[slot], shadow_cacq_[slot]);
+      ref_.load(slot, shadow_cfg_[slot], shadow_cloop_[slot], shadow_cacq_[slot], shadow_apsk_[slot]);
     }
     check_output();
     edge();
@@ -343,6 +373,7 @@ class Bench {
   uint32_t shadow_cfg_[kCarriers];
   uint32_t shadow_cloop_[kCarriers];
   uint32_t shadow_cacq_[kCarriers];
+  uint64_t shadow_apsk_[kCarriers];
   uint32_t clock_reg_;
   int64_t last_token_[kCarriers];
   uint64_t quiet_until_[kCarriers] = {};
@@ -518,6 +549,48 @@ int run_silent(uint32_t seed) {
   return failures;
 }
 
+// 16-APSK at the ring ratio limits of EN 302 307-1, at several amplitudes, must acquire and hold lock.
+// The last two carriers have the extreme RING values and are checked against the reference only.
+int run_ring(uint32_t seed) {
+  Bench bench(seed);
+  struct Case {
+    double ratio;
+    double amplitude;
+    double offset;
+    double esn0;
+  };
+  const Case cases[kCarriers] = {{2.57, 1.0, 5.0e-3, 18.0},  {3.15, 1.0, -5.0e-3, 18.0}, {2.57, 0.8, 2.0e-3, 18.0},
+                                 {3.15, 1.25, -2.0e-3, 18.0}, {2.57, 1.0, -1.0e-3, 20.0}, {3.15, 1.0, 1.0e-3, 16.0},
+                                 {2047.0 / 256.0, 1.0, 0.0, 20.0}, {1.0 / 256.0, 1.0, 0.0, 20.0}};
+  const int checked_carriers = 6;
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    Signal signal;
+    signal.mod = 3;
+    signal.ratio = cases[slot].ratio;
+    signal.amplitude = kNominal * cases[slot].amplitude;
+    signal.freq = cases[slot].offset;
+    signal.phase = 0.4 * slot;
+    signal.noise = noise_for(cases[slot].esn0) * cases[slot].amplitude;
+    bench.set_shadow(slot, 0x07u, kCloopReset, kCacqReset, apsk_word(cases[slot].ratio));
+    bench.enable(slot, signal);
+  }
+  bench.direct_apply_all();
+  for (int cycle = 0; cycle < 600000; ++cycle) bench.step(false);
+  bench.drain();
+  int failures = 0;
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    const double estimate = freq_of(bench.freq_readback(slot));
+    const bool locked = bench.lock_readback(slot);
+    const bool pass = slot >= checked_carriers || (locked && std::fabs(estimate - cases[slot].offset) < 1.0e-4);
+    std::printf("ring slot %d ratio %.3f amplitude %.2f offset %+.4f Es/N0 %4.1f dB: estimate %+.6f lock %d %s\n", slot,
+                cases[slot].ratio, cases[slot].amplitude, cases[slot].offset, cases[slot].esn0, estimate, locked,
+                slot >= checked_carriers ? "(reference only)" : (pass ? "" : "FAIL"));
+    if (!pass) ++failures;
+  }
+  std::printf("ring: %llu tokens checked against the reference\n", static_cast<unsigned long long>(bench.checked()));
+  return failures;
+}
+
 // random configuration, applies, direct applies, restarts and raw inputs
 int run_random(uint32_t seed) {
   Bench bench(seed);
@@ -547,6 +620,7 @@ int main(int argc, char** argv) {
   failures += run_acquisition(4, acquisition_cycles);
   failures += run_loss(5);
   failures += run_silent(6);
+  failures += run_ring(7);
   failures += run_random(2);
   failures += run_random(3);
   if (failures != 0) {
