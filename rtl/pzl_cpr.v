@@ -15,10 +15,7 @@ module pzl_cpr #(
     input  wire [     32*NUM_CARRIERS-1:0] ctx_shadow_cfg,
     input  wire [     32*NUM_CARRIERS-1:0] ctx_shadow_cloop,
     input  wire [     32*NUM_CARRIERS-1:0] ctx_shadow_cacq,
-    // only the radii of the APSK word are used
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [     48*NUM_CARRIERS-1:0] ctx_shadow_apsk,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [        NUM_CARRIERS-1:0] ctx_direct_apply,
     // reserved bits of CLOCK are dropped
     /* verilator lint_off UNUSEDSIGNAL */
@@ -140,7 +137,10 @@ module pzl_cpr #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [REG_W-1:0] shadow_cfg_s0 = ctx_shadow_cfg[load_slot_s0*REG_W+:REG_W];
   /* verilator lint_on UNUSEDSIGNAL */
+  // k_a of the APSK word is the demapper's
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [PZL_DMP_APSK_W-1:0] shadow_apsk_s0 = ctx_shadow_apsk[load_slot_s0*PZL_DMP_APSK_W+:PZL_DMP_APSK_W];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [PZL_CPR_RING_SUM_W-1:0] shadow_ring_sum_s0 = shadow_apsk_s0[PZL_DMP_R1_LSB+:PZL_DMP_CONST_W]
                                                     + shadow_apsk_s0[PZL_DMP_R2_LSB+:PZL_DMP_CONST_W];
   wire [ACTIVE_W-1:0] shadow_active_s0 = {
@@ -225,23 +225,8 @@ module pzl_cpr #(
     end
   end
 
-  always @(posedge clk) begin
-    if (valid_s0) begin
-      token_s1     <= {slot_s0, first_s0, apply_s0, tlock_s0};
-      mod_s1       <= mod_s0;
-      gain_s1      <= gain_s0;
-      cacq_s1      <= cacq_s0;
-      ring_sum_s1  <= ring_sum_s0;
-      clock_cfg_s1 <= clock_cfg_s0;
-      x_i_s1       <= x_i_s0;
-      x_q_s1       <= x_q_s0;
-    end
-  end
-
-  // pipeline valid and token
+  // pipeline valid
   reg [PZL_CPR_READBACK_STAGE:2] valid_pipe;
-  reg [TOKEN_W-1:0] token_pipe[2:PZL_CPR_OUT_STAGE];
-  reg [SLOT_W-1:0] slot_pipe[PZL_CPR_OUT_STAGE+1:PZL_CPR_READBACK_STAGE];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -251,17 +236,66 @@ module pzl_cpr #(
     end
   end
 
-  always @(posedge clk) begin : carried_token
-    integer stage;
-    token_pipe[2] <= token_s1;
-    for (stage = 3; stage <= PZL_CPR_OUT_STAGE; stage = stage + 1) begin
-      token_pipe[stage] <= token_pipe[stage-1];
+  // one clock gate per stage, open when a token enters the stage
+  wire [PZL_CPR_READBACK_STAGE:1] stage_enable = {
+    valid_pipe[PZL_CPR_READBACK_STAGE-1:2], valid_s1, valid_s0
+  };
+  wire [PZL_CPR_READBACK_STAGE:1] stage_clk;
+
+  genvar stage;
+
+  generate
+    for (stage = 1; stage <= PZL_CPR_READBACK_STAGE; stage = stage + 1) begin : g_stage
+      pzl_clock_gate u_stage_gate (
+          .clk        (clk),
+          .enable     (stage_enable[stage]),
+          .test_enable(1'b0),
+          .gated_clk  (stage_clk[stage])
+      );
     end
-    slot_pipe[PZL_CPR_OUT_STAGE+1] <= token_pipe[PZL_CPR_OUT_STAGE][TOKEN_W-1-:SLOT_W];
-    for (stage = PZL_CPR_OUT_STAGE + 2; stage <= PZL_CPR_READBACK_STAGE; stage = stage + 1) begin
-      slot_pipe[stage] <= slot_pipe[stage-1];
-    end
+  endgenerate
+
+  always @(posedge stage_clk[1]) begin
+    token_s1     <= {slot_s0, first_s0, apply_s0, tlock_s0};
+    mod_s1       <= mod_s0;
+    gain_s1      <= gain_s0;
+    cacq_s1      <= cacq_s0;
+    ring_sum_s1  <= ring_sum_s0;
+    clock_cfg_s1 <= clock_cfg_s0;
+    x_i_s1       <= x_i_s0;
+    x_q_s1       <= x_q_s0;
   end
+
+  // carried token, then its slot alone after the output
+  wire [TOKEN_W-1:0] token_pipe[1:PZL_CPR_OUT_STAGE];
+  wire [SLOT_W-1:0] slot_pipe[PZL_CPR_OUT_STAGE:PZL_CPR_READBACK_STAGE];
+
+  assign token_pipe[1] = token_s1;
+  assign slot_pipe[PZL_CPR_OUT_STAGE] = token_pipe[PZL_CPR_OUT_STAGE][TOKEN_W-1-:SLOT_W];
+
+  generate
+    for (stage = 2; stage <= PZL_CPR_OUT_STAGE; stage = stage + 1) begin : g_token
+      reg [TOKEN_W-1:0] token_q;
+
+      always @(posedge stage_clk[stage]) begin
+        token_q <= token_pipe[stage-1];
+      end
+
+      assign token_pipe[stage] = token_q;
+    end
+
+    for (
+        stage = PZL_CPR_OUT_STAGE + 1; stage <= PZL_CPR_READBACK_STAGE; stage = stage + 1
+    ) begin : g_slot
+      reg [SLOT_W-1:0] slot_q;
+
+      always @(posedge stage_clk[stage]) begin
+        slot_q <= slot_pipe[stage-1];
+      end
+
+      assign slot_pipe[stage] = slot_q;
+    end
+  endgenerate
 
   // loop state, filter and acquisition
   // the sine table reads only the top bits of the phase
@@ -290,9 +324,9 @@ module pzl_cpr #(
   ) u_loop (
       .clk       (clk),
       .rst_n     (rst_n),
+      .stage_clk (stage_clk),
       .pre_valid (ted_pre_valid),
       .pre_slot  (ted_pre_slot),
-      .valid_s0  (valid_s0),
       .first_s0  (first_s0),
       .gain_s1   (gain_s1),
       .cacq_s1   (cacq_s1),
@@ -329,7 +363,7 @@ module pzl_cpr #(
   reg  [      PZL_DATA_W-1:0] x_i_s2;
   reg  [      PZL_DATA_W-1:0] x_q_s2;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[2]) begin
     sine_magnitude_s2   <= pzl_sine_value(sine_index_s1);
     cosine_magnitude_s2 <= pzl_sine_value(~sine_index_s1);
     sine_negative_s2    <= quadrant_s1[1];
@@ -344,7 +378,7 @@ module pzl_cpr #(
   reg signed [    PZL_DATA_W-1:0] x_i_s3;
   reg signed [    PZL_DATA_W-1:0] x_q_s3;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[3]) begin
     sine_s3 <= sine_negative_s2 ? -$signed(
         {1'b0, sine_magnitude_s2}
     ) : $signed(
@@ -365,7 +399,7 @@ module pzl_cpr #(
   reg signed [PZL_CPR_PROD_W-1:0] product_q_cos_s4;
   reg signed [PZL_CPR_PROD_W-1:0] product_i_sin_s4;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[4]) begin
     product_i_cos_s4 <= x_i_s3 * cosine_s3;
     product_q_sin_s4 <= x_q_s3 * sine_s3;
     product_q_cos_s4 <= x_q_s3 * cosine_s3;
@@ -376,7 +410,7 @@ module pzl_cpr #(
   reg signed [PZL_CPR_PROD_W-1:0] sum_i_s5;
   reg signed [PZL_CPR_PROD_W-1:0] sum_q_s5;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[5]) begin
     sum_i_s5 <= product_i_cos_s4 + product_q_sin_s4;
     sum_q_s5 <= product_q_cos_s4 - product_i_sin_s4;
   end
@@ -406,28 +440,36 @@ module pzl_cpr #(
   reg signed [PZL_DATA_W-1:0] z_i_s6;
   reg signed [PZL_DATA_W-1:0] z_q_s6;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[6]) begin
     z_i_s6 <= round_saturate(sum_i_s5);
     z_q_s6 <= round_saturate(sum_q_s5);
   end
 
   // z held until the output token
-  reg [PZL_DATA_W-1:0] z_i_pipe[7:PZL_CPR_OUT_STAGE];
-  reg [PZL_DATA_W-1:0] z_q_pipe[7:PZL_CPR_OUT_STAGE];
+  wire [PZL_DATA_W-1:0] z_i_pipe[6:PZL_CPR_OUT_STAGE];
+  wire [PZL_DATA_W-1:0] z_q_pipe[6:PZL_CPR_OUT_STAGE];
 
-  always @(posedge clk) begin : carried_symbol
-    integer stage;
-    z_i_pipe[7] <= z_i_s6;
-    z_q_pipe[7] <= z_q_s6;
-    for (stage = 8; stage <= PZL_CPR_OUT_STAGE; stage = stage + 1) begin
-      z_i_pipe[stage] <= z_i_pipe[stage-1];
-      z_q_pipe[stage] <= z_q_pipe[stage-1];
+  assign z_i_pipe[6] = z_i_s6;
+  assign z_q_pipe[6] = z_q_s6;
+
+  generate
+    for (stage = 7; stage <= PZL_CPR_OUT_STAGE; stage = stage + 1) begin : g_symbol
+      reg [PZL_DATA_W-1:0] z_i_q;
+      reg [PZL_DATA_W-1:0] z_q_q;
+
+      always @(posedge stage_clk[stage]) begin
+        z_i_q <= z_i_pipe[stage-1];
+        z_q_q <= z_q_pipe[stage-1];
+      end
+
+      assign z_i_pipe[stage] = z_i_q;
+      assign z_q_pipe[stage] = z_q_q;
     end
-  end
+  endgenerate
 
   // decisions, detectors and lock vote
   pzl_cpr_detect u_detect (
-      .clk         (clk),
+      .stage_clk   (stage_clk),
       .mod_s1      (mod_s1),
       .ring_sum_s1 (ring_sum_s1),
       .clock_cfg_s1(clock_cfg_s1),

@@ -1,5 +1,5 @@
 module pzl_cpr_detect (
-    clk,
+    stage_clk,
     mod_s1,
     ring_sum_s1,
     clock_cfg_s1,
@@ -39,7 +39,7 @@ module pzl_cpr_detect (
   localparam signed [PZL_CPR_FD_DIFF_W-1:0] FD_MAX = (1 <<< (PZL_CPR_FD_W - 1)) - 1;
   localparam signed [PZL_CPR_FD_DIFF_W-1:0] FD_MIN = -(1 <<< (PZL_CPR_FD_W - 1));
 
-  input wire clk;
+  input wire [PZL_CPR_READBACK_STAGE:1] stage_clk;
 
   input wire [MOD_W-1:0] mod_s1;
   input wire [PZL_CPR_RING_SUM_W-1:0] ring_sum_s1;
@@ -59,35 +59,104 @@ module pzl_cpr_detect (
   output wire [PZL_CPR_ERR_W-1:0] y_q_s14;
   output reg [PZL_CPR_FD_W-1:0] fd_s14;
 
-  // carried fields
-  reg [MOD_W-1:0] mod_pipe[2:PZL_CPR_DECIDE_STAGE];
-  reg [PZL_CPR_RING_SUM_W-1:0] ring_sum_pipe[2:7];
-  reg lock_pipe[2:PZL_CPR_LOCK_STAGE];
-  reg [PZL_CPR_ERR_W-1:0] prev_i_pipe[2:PZL_CPR_LOCK_STAGE];
-  reg [PZL_CPR_ERR_W-1:0] prev_q_pipe[2:PZL_CPR_LOCK_STAGE];
-  reg [2*PZL_LOCK_FIELD_W-1:0] threshold_pipe[2:PZL_CPR_LOCK_STAGE];
+  genvar stage;
 
-  always @(posedge clk) begin : carried_fields
-    integer stage;
-    mod_pipe[2]       <= mod_s1;
-    ring_sum_pipe[2]  <= ring_sum_s1;
-    lock_pipe[2]      <= lock_s1;
-    prev_i_pipe[2]    <= prev_i_s1;
-    prev_q_pipe[2]    <= prev_q_s1;
-    threshold_pipe[2] <= clock_cfg_s1[PZL_LOCK_ON_LSB+:2*PZL_LOCK_FIELD_W];
-    for (stage = 3; stage <= PZL_CPR_DECIDE_STAGE; stage = stage + 1) begin
-      mod_pipe[stage] <= mod_pipe[stage-1];
+  // carried fields
+  wire [MOD_W-1:0] mod_pipe[1:PZL_CPR_DECIDE_STAGE];
+
+  assign mod_pipe[1] = mod_s1;
+
+  generate
+    for (stage = 2; stage <= PZL_CPR_DECIDE_STAGE; stage = stage + 1) begin : g_mod
+      reg [MOD_W-1:0] value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= mod_pipe[stage-1];
+      end
+
+      assign mod_pipe[stage] = value;
     end
-    for (stage = 3; stage <= 7; stage = stage + 1) begin
-      ring_sum_pipe[stage] <= ring_sum_pipe[stage-1];
+  endgenerate
+
+  wire [PZL_CPR_RING_SUM_W-1:0] ring_sum_pipe[1:7];
+
+  assign ring_sum_pipe[1] = ring_sum_s1;
+
+  generate
+    for (stage = 2; stage <= 7; stage = stage + 1) begin : g_ring_sum
+      reg [PZL_CPR_RING_SUM_W-1:0] value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= ring_sum_pipe[stage-1];
+      end
+
+      assign ring_sum_pipe[stage] = value;
     end
-    for (stage = 3; stage <= PZL_CPR_LOCK_STAGE; stage = stage + 1) begin
-      lock_pipe[stage]      <= lock_pipe[stage-1];
-      prev_i_pipe[stage]    <= prev_i_pipe[stage-1];
-      prev_q_pipe[stage]    <= prev_q_pipe[stage-1];
-      threshold_pipe[stage] <= threshold_pipe[stage-1];
+  endgenerate
+
+  wire lock_pipe[1:PZL_CPR_LOCK_STAGE];
+
+  assign lock_pipe[1] = lock_s1;
+
+  generate
+    for (stage = 2; stage <= PZL_CPR_LOCK_STAGE; stage = stage + 1) begin : g_lock
+      reg value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= lock_pipe[stage-1];
+      end
+
+      assign lock_pipe[stage] = value;
     end
-  end
+  endgenerate
+
+  wire [PZL_CPR_ERR_W-1:0] prev_i_pipe[1:PZL_CPR_LOCK_STAGE];
+
+  assign prev_i_pipe[1] = prev_i_s1;
+
+  generate
+    for (stage = 2; stage <= PZL_CPR_LOCK_STAGE; stage = stage + 1) begin : g_prev_i
+      reg [PZL_CPR_ERR_W-1:0] value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= prev_i_pipe[stage-1];
+      end
+
+      assign prev_i_pipe[stage] = value;
+    end
+  endgenerate
+
+  wire [PZL_CPR_ERR_W-1:0] prev_q_pipe[1:PZL_CPR_LOCK_STAGE];
+
+  assign prev_q_pipe[1] = prev_q_s1;
+
+  generate
+    for (stage = 2; stage <= PZL_CPR_LOCK_STAGE; stage = stage + 1) begin : g_prev_q
+      reg [PZL_CPR_ERR_W-1:0] value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= prev_q_pipe[stage-1];
+      end
+
+      assign prev_q_pipe[stage] = value;
+    end
+  endgenerate
+
+  wire [2*PZL_LOCK_FIELD_W-1:0] threshold_pipe[1:PZL_CPR_LOCK_STAGE];
+
+  assign threshold_pipe[1] = clock_cfg_s1[PZL_LOCK_ON_LSB+:2*PZL_LOCK_FIELD_W];
+
+  generate
+    for (stage = 2; stage <= PZL_CPR_LOCK_STAGE; stage = stage + 1) begin : g_threshold
+      reg [2*PZL_LOCK_FIELD_W-1:0] value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= threshold_pipe[stage-1];
+      end
+
+      assign threshold_pipe[stage] = value;
+    end
+  endgenerate
 
   // s1: metric decay and vote steps
   wire [PZL_LOCK_AVG_W-1:0] average_shift_s1 = clock_cfg_s1[PZL_LOCK_AVG_LSB+:PZL_LOCK_AVG_W];
@@ -96,7 +165,7 @@ module pzl_cpr_detect (
   reg signed [PZL_CPR_METRIC_W-1:0] vote_plus_s2;
   reg signed [PZL_CPR_METRIC_W-1:0] vote_minus_s2;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[2]) begin
     metric_s2       <= metric_s1;
     metric_decay_s2 <= metric_s1 >>> average_shift_s1;
     vote_plus_s2    <= METRIC_ONE >>> average_shift_s1;
@@ -108,91 +177,170 @@ module pzl_cpr_detect (
   reg signed [PZL_CPR_METRIC_W-1:0] vote_plus_s3;
   reg signed [PZL_CPR_METRIC_W-1:0] vote_minus_s3;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[3]) begin
     metric_kept_s3 <= metric_s2 - metric_decay_s2;
     vote_plus_s3   <= vote_plus_s2;
     vote_minus_s3  <= vote_minus_s2;
   end
 
   // s3: metric held until the vote
-  reg signed [PZL_CPR_METRIC_W-1:0] metric_kept_pipe[4:PZL_CPR_LOCK_STAGE-1];
-  reg signed [PZL_CPR_METRIC_W-1:0] vote_plus_pipe[4:PZL_CPR_LOCK_STAGE-1];
-  reg signed [PZL_CPR_METRIC_W-1:0] vote_minus_pipe[4:PZL_CPR_LOCK_STAGE-1];
+  wire signed [PZL_CPR_METRIC_W-1:0] metric_kept_pipe[3:PZL_CPR_LOCK_STAGE - 1];
 
-  always @(posedge clk) begin : metric_pipes
-    integer stage;
-    metric_kept_pipe[4] <= metric_kept_s3;
-    vote_plus_pipe[4]   <= vote_plus_s3;
-    vote_minus_pipe[4]  <= vote_minus_s3;
-    for (stage = 5; stage <= PZL_CPR_LOCK_STAGE - 1; stage = stage + 1) begin
-      metric_kept_pipe[stage] <= metric_kept_pipe[stage-1];
-      vote_plus_pipe[stage]   <= vote_plus_pipe[stage-1];
-      vote_minus_pipe[stage]  <= vote_minus_pipe[stage-1];
+  assign metric_kept_pipe[3] = metric_kept_s3;
+
+  generate
+    for (stage = 4; stage <= PZL_CPR_LOCK_STAGE - 1; stage = stage + 1) begin : g_metric_kept
+      reg signed [PZL_CPR_METRIC_W-1:0] value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= metric_kept_pipe[stage-1];
+      end
+
+      assign metric_kept_pipe[stage] = value;
     end
-  end
+  endgenerate
+
+  wire signed [PZL_CPR_METRIC_W-1:0] vote_plus_pipe[3:PZL_CPR_LOCK_STAGE - 1];
+
+  assign vote_plus_pipe[3] = vote_plus_s3;
+
+  generate
+    for (stage = 4; stage <= PZL_CPR_LOCK_STAGE - 1; stage = stage + 1) begin : g_vote_plus
+      reg signed [PZL_CPR_METRIC_W-1:0] value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= vote_plus_pipe[stage-1];
+      end
+
+      assign vote_plus_pipe[stage] = value;
+    end
+  endgenerate
+
+  wire signed [PZL_CPR_METRIC_W-1:0] vote_minus_pipe[3:PZL_CPR_LOCK_STAGE - 1];
+
+  assign vote_minus_pipe[3] = vote_minus_s3;
+
+  generate
+    for (stage = 4; stage <= PZL_CPR_LOCK_STAGE - 1; stage = stage + 1) begin : g_vote_minus
+      reg signed [PZL_CPR_METRIC_W-1:0] value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= vote_minus_pipe[stage-1];
+      end
+
+      assign vote_minus_pipe[stage] = value;
+    end
+  endgenerate
 
   // s6: magnitudes, signs and squares
   reg [PZL_CPR_ABS_W-1:0] abs_i_s7;
   reg [PZL_CPR_ABS_W-1:0] abs_q_s7;
   reg [PZL_CPR_POWER_W-1:0] square_i_s7;
   reg [PZL_CPR_POWER_W-1:0] square_q_s7;
-  reg sign_pipe_i[7:PZL_CPR_DECIDE_STAGE+1];
-  reg sign_pipe_q[7:PZL_CPR_DECIDE_STAGE+1];
 
   wire signed [PZL_CPR_ABS_W-1:0] z_i_wide_s6 = {z_i_s6[PZL_DATA_W-1], z_i_s6};
   wire signed [PZL_CPR_ABS_W-1:0] z_q_wide_s6 = {z_q_s6[PZL_DATA_W-1], z_q_s6};
   wire signed [PZL_CPR_POWER_W-1:0] square_i_s6 = z_i_s6 * z_i_s6;
   wire signed [PZL_CPR_POWER_W-1:0] square_q_s6 = z_q_s6 * z_q_s6;
 
-  always @(posedge clk) begin : magnitudes
-    integer stage;
-    abs_i_s7       <= z_i_s6[PZL_DATA_W-1] ? -z_i_wide_s6 : z_i_wide_s6;
-    abs_q_s7       <= z_q_s6[PZL_DATA_W-1] ? -z_q_wide_s6 : z_q_wide_s6;
-    square_i_s7    <= square_i_s6;
-    square_q_s7    <= square_q_s6;
-    sign_pipe_i[7] <= z_i_s6[PZL_DATA_W-1];
-    sign_pipe_q[7] <= z_q_s6[PZL_DATA_W-1];
-    for (stage = 8; stage <= PZL_CPR_DECIDE_STAGE + 1; stage = stage + 1) begin
-      sign_pipe_i[stage] <= sign_pipe_i[stage-1];
-      sign_pipe_q[stage] <= sign_pipe_q[stage-1];
-    end
+  always @(posedge stage_clk[7]) begin
+    abs_i_s7    <= z_i_s6[PZL_DATA_W-1] ? -z_i_wide_s6 : z_i_wide_s6;
+    abs_q_s7    <= z_q_s6[PZL_DATA_W-1] ? -z_q_wide_s6 : z_q_wide_s6;
+    square_i_s7 <= square_i_s6;
+    square_q_s7 <= square_q_s6;
   end
 
+  wire sign_i_pipe[6:PZL_CPR_DECIDE_STAGE + 1];
+
+  assign sign_i_pipe[6] = z_i_s6[PZL_DATA_W-1];
+
+  generate
+    for (stage = 7; stage <= PZL_CPR_DECIDE_STAGE + 1; stage = stage + 1) begin : g_sign_i
+      reg value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= sign_i_pipe[stage-1];
+      end
+
+      assign sign_i_pipe[stage] = value;
+    end
+  endgenerate
+
+  wire sign_q_pipe[6:PZL_CPR_DECIDE_STAGE + 1];
+
+  assign sign_q_pipe[6] = z_q_s6[PZL_DATA_W-1];
+
+  generate
+    for (stage = 7; stage <= PZL_CPR_DECIDE_STAGE + 1; stage = stage + 1) begin : g_sign_q
+      reg value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= sign_q_pipe[stage-1];
+      end
+
+      assign sign_q_pipe[stage] = value;
+    end
+  endgenerate
+
   // s7: fold, power, point products
+  localparam [PRODUCT_W-1:0] POINT_VALUE_ONE = PZL_CPR_POINT_ONE;
+  localparam [PRODUCT_W-1:0] POINT_VALUE_COS45 = PZL_CPR_POINT_COS45;
+  localparam [PRODUCT_W-1:0] POINT_VALUE_COS15 = PZL_CPR_POINT_COS15;
+  localparam [PRODUCT_W-1:0] POINT_VALUE_SIN15 = PZL_CPR_POINT_SIN15;
+
   reg [PZL_CPR_ABS_W-1:0] high_s8;
   reg [PZL_CPR_ABS_W-1:0] low_s8;
   reg i_dominant_s8;
   reg [PZL_CPR_POWER_W-1:0] power_s8;
   reg [PZL_CPR_RING_SQUARE_W-1:0] ring_square_s8;
-  reg [PRODUCT_W-1:0] point_i_pipe[8:PZL_CPR_DECIDE_STAGE+1][POINT_ONE:POINT_SIN15];
-  reg [PRODUCT_W-1:0] point_q_pipe[8:PZL_CPR_DECIDE_STAGE+1][POINT_ONE:POINT_SIN15];
 
-  always @(posedge clk) begin : point_products
-    integer stage;
-    high_s8                      <= (abs_i_s7 >= abs_q_s7) ? abs_i_s7 : abs_q_s7;
-    low_s8                       <= (abs_i_s7 >= abs_q_s7) ? abs_q_s7 : abs_i_s7;
-    i_dominant_s8                <= abs_i_s7 >= abs_q_s7;
-    power_s8                     <= square_i_s7 + square_q_s7;
-    ring_square_s8               <= ring_sum_pipe[7] * ring_sum_pipe[7];
-    point_i_pipe[8][POINT_ONE]   <= abs_i_s7 * PZL_CPR_POINT_ONE;
-    point_i_pipe[8][POINT_COS45] <= abs_i_s7 * PZL_CPR_POINT_COS45;
-    point_i_pipe[8][POINT_COS15] <= abs_i_s7 * PZL_CPR_POINT_COS15;
-    point_i_pipe[8][POINT_SIN15] <= abs_i_s7 * PZL_CPR_POINT_SIN15;
-    point_q_pipe[8][POINT_ONE]   <= abs_q_s7 * PZL_CPR_POINT_ONE;
-    point_q_pipe[8][POINT_COS45] <= abs_q_s7 * PZL_CPR_POINT_COS45;
-    point_q_pipe[8][POINT_COS15] <= abs_q_s7 * PZL_CPR_POINT_COS15;
-    point_q_pipe[8][POINT_SIN15] <= abs_q_s7 * PZL_CPR_POINT_SIN15;
-    for (stage = 9; stage <= PZL_CPR_DECIDE_STAGE + 1; stage = stage + 1) begin
-      point_i_pipe[stage][POINT_ONE]   <= point_i_pipe[stage-1][POINT_ONE];
-      point_i_pipe[stage][POINT_COS45] <= point_i_pipe[stage-1][POINT_COS45];
-      point_i_pipe[stage][POINT_COS15] <= point_i_pipe[stage-1][POINT_COS15];
-      point_i_pipe[stage][POINT_SIN15] <= point_i_pipe[stage-1][POINT_SIN15];
-      point_q_pipe[stage][POINT_ONE]   <= point_q_pipe[stage-1][POINT_ONE];
-      point_q_pipe[stage][POINT_COS45] <= point_q_pipe[stage-1][POINT_COS45];
-      point_q_pipe[stage][POINT_COS15] <= point_q_pipe[stage-1][POINT_COS15];
-      point_q_pipe[stage][POINT_SIN15] <= point_q_pipe[stage-1][POINT_SIN15];
-    end
+  always @(posedge stage_clk[8]) begin
+    high_s8        <= (abs_i_s7 >= abs_q_s7) ? abs_i_s7 : abs_q_s7;
+    low_s8         <= (abs_i_s7 >= abs_q_s7) ? abs_q_s7 : abs_i_s7;
+    i_dominant_s8  <= abs_i_s7 >= abs_q_s7;
+    power_s8       <= square_i_s7 + square_q_s7;
+    ring_square_s8 <= ring_sum_pipe[7] * ring_sum_pipe[7];
   end
+
+  // products of both magnitudes with every point magnitude, held until the point is chosen
+  wire [PRODUCT_W-1:0] point_i_pipe[7:PZL_CPR_DECIDE_STAGE+1][POINT_ONE:POINT_SIN15];
+  wire [PRODUCT_W-1:0] point_q_pipe[7:PZL_CPR_DECIDE_STAGE+1][POINT_ONE:POINT_SIN15];
+
+  assign point_i_pipe[7][POINT_ONE]   = abs_i_s7 * POINT_VALUE_ONE;
+  assign point_i_pipe[7][POINT_COS45] = abs_i_s7 * POINT_VALUE_COS45;
+  assign point_i_pipe[7][POINT_COS15] = abs_i_s7 * POINT_VALUE_COS15;
+  assign point_i_pipe[7][POINT_SIN15] = abs_i_s7 * POINT_VALUE_SIN15;
+  assign point_q_pipe[7][POINT_ONE]   = abs_q_s7 * POINT_VALUE_ONE;
+  assign point_q_pipe[7][POINT_COS45] = abs_q_s7 * POINT_VALUE_COS45;
+  assign point_q_pipe[7][POINT_COS15] = abs_q_s7 * POINT_VALUE_COS15;
+  assign point_q_pipe[7][POINT_SIN15] = abs_q_s7 * POINT_VALUE_SIN15;
+
+  generate
+    for (stage = 8; stage <= PZL_CPR_DECIDE_STAGE + 1; stage = stage + 1) begin : g_point_stage
+      reg [PRODUCT_W-1:0] value_i[POINT_ONE:POINT_SIN15];
+      reg [PRODUCT_W-1:0] value_q[POINT_ONE:POINT_SIN15];
+
+      always @(posedge stage_clk[stage]) begin
+        value_i[POINT_ONE]   <= point_i_pipe[stage-1][POINT_ONE];
+        value_i[POINT_COS45] <= point_i_pipe[stage-1][POINT_COS45];
+        value_i[POINT_COS15] <= point_i_pipe[stage-1][POINT_COS15];
+        value_i[POINT_SIN15] <= point_i_pipe[stage-1][POINT_SIN15];
+        value_q[POINT_ONE]   <= point_q_pipe[stage-1][POINT_ONE];
+        value_q[POINT_COS45] <= point_q_pipe[stage-1][POINT_COS45];
+        value_q[POINT_COS15] <= point_q_pipe[stage-1][POINT_COS15];
+        value_q[POINT_SIN15] <= point_q_pipe[stage-1][POINT_SIN15];
+      end
+
+      assign point_i_pipe[stage][POINT_ONE]   = value_i[POINT_ONE];
+      assign point_i_pipe[stage][POINT_COS45] = value_i[POINT_COS45];
+      assign point_i_pipe[stage][POINT_COS15] = value_i[POINT_COS15];
+      assign point_i_pipe[stage][POINT_SIN15] = value_i[POINT_SIN15];
+      assign point_q_pipe[stage][POINT_ONE]   = value_q[POINT_ONE];
+      assign point_q_pipe[stage][POINT_COS45] = value_q[POINT_COS45];
+      assign point_q_pipe[stage][POINT_COS15] = value_q[POINT_COS15];
+      assign point_q_pipe[stage][POINT_SIN15] = value_q[POINT_SIN15];
+    end
+  endgenerate
 
   // s8: sector products and ring test
   reg [PZL_CPR_SECTOR_W-1:0] low_scaled_s9;
@@ -206,7 +354,7 @@ module pzl_cpr_detect (
   reg outer_s9;
   reg weak_s9;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[9]) begin
     low_scaled_s9 <= {low_s8, {PZL_CPR_SECTOR_SHIFT{1'b0}}};
     sector_34_s9  <= high_s8 * PZL_CPR_SECTOR_34;
     sector_51_s9  <= high_s8 * PZL_CPR_SECTOR_51;
@@ -286,7 +434,7 @@ module pzl_cpr_detect (
   reg detect_s10;
   reg weak_s10;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[10]) begin
     point_c_s10 <= point_c_s9;
     point_s_s10 <= point_s_s9;
     vote_s10    <= vote_s9;
@@ -329,7 +477,7 @@ module pzl_cpr_detect (
                                                   point_q_pipe[STAGE_10][POINT_COS15],
                                                   point_q_pipe[STAGE_10][POINT_SIN15]);
   // the sign of y_Q picks the operand order, so one subtraction serves both signs
-  wire negate_s10 = sign_pipe_i[STAGE_10] ^ sign_pipe_q[STAGE_10];
+  wire negate_s10 = sign_i_pipe[STAGE_10] ^ sign_q_pipe[STAGE_10];
   wire [PRODUCT_W-1:0] minuend_s10 = negate_s10 ? i_by_s_s10 : q_by_c_s10;
   wire [PRODUCT_W-1:0] subtrahend_s10 = negate_s10 ? q_by_c_s10 : i_by_s_s10;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -340,7 +488,7 @@ module pzl_cpr_detect (
   reg weak_s11;
   reg signed [PZL_CPR_METRIC_W-1:0] metric_next_s11;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[11]) begin
     strip_i_s11     <= i_by_c_s10 + q_by_s_s10;
     strip_q_s11     <= minuend_s10 - subtrahend_s10;
     detect_s11      <= detect_s10;
@@ -391,29 +539,78 @@ module pzl_cpr_detect (
   reg signed [PZL_CPR_FD_PROD_W-1:0] fd_forward_s12;
   reg signed [PZL_CPR_FD_PROD_W-1:0] fd_backward_s12;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg lock_pipe_out[STAGE_12:PZL_CPR_WRITE_STAGE];
-  reg signed [PZL_CPR_METRIC_W-1:0] metric_pipe_out[STAGE_12:PZL_CPR_WRITE_STAGE];
-  reg [PZL_CPR_ERR_W-1:0] y_i_pipe[STAGE_12:PZL_CPR_WRITE_STAGE];
-  reg [PZL_CPR_ERR_W-1:0] y_q_pipe[STAGE_12:PZL_CPR_WRITE_STAGE];
   reg frequency_use_s12;
   reg frequency_use_s13;
 
-  always @(posedge clk) begin : detector_products
-    integer stage;
-    fd_forward_s12                     <= y_q_s11 * prev_i_s11;
-    fd_backward_s12                    <= y_i_s11 * prev_q_s11;
-    lock_pipe_out[STAGE_12]   <= lock_next_s11;
-    metric_pipe_out[STAGE_12] <= metric_next_s11;
-    y_i_pipe[STAGE_12]        <= frequency_use_s11 ? y_i_s11 : {PZL_CPR_ERR_W{1'b0}};
-    y_q_pipe[STAGE_12]        <= frequency_use_s11 ? y_q_s11 : {PZL_CPR_ERR_W{1'b0}};
-    frequency_use_s12                  <= frequency_use_s11;
-    for (stage = STAGE_12 + 1; stage <= PZL_CPR_WRITE_STAGE; stage = stage + 1) begin
-      lock_pipe_out[stage]   <= lock_pipe_out[stage-1];
-      metric_pipe_out[stage] <= metric_pipe_out[stage-1];
-      y_i_pipe[stage]        <= y_i_pipe[stage-1];
-      y_q_pipe[stage]        <= y_q_pipe[stage-1];
-    end
+  always @(posedge stage_clk[12]) begin
+    fd_forward_s12    <= y_q_s11 * prev_i_s11;
+    fd_backward_s12   <= y_i_s11 * prev_q_s11;
+    frequency_use_s12 <= frequency_use_s11;
   end
+
+  wire lock_out_pipe[PZL_CPR_LOCK_STAGE:PZL_CPR_WRITE_STAGE];
+
+  assign lock_out_pipe[PZL_CPR_LOCK_STAGE] = lock_next_s11;
+
+  generate
+    for (stage = STAGE_12; stage <= PZL_CPR_WRITE_STAGE; stage = stage + 1) begin : g_lock_out
+      reg value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= lock_out_pipe[stage-1];
+      end
+
+      assign lock_out_pipe[stage] = value;
+    end
+  endgenerate
+
+  wire signed [PZL_CPR_METRIC_W-1:0] metric_out_pipe[PZL_CPR_LOCK_STAGE:PZL_CPR_WRITE_STAGE];
+
+  assign metric_out_pipe[PZL_CPR_LOCK_STAGE] = metric_next_s11;
+
+  generate
+    for (stage = STAGE_12; stage <= PZL_CPR_WRITE_STAGE; stage = stage + 1) begin : g_metric_out
+      reg signed [PZL_CPR_METRIC_W-1:0] value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= metric_out_pipe[stage-1];
+      end
+
+      assign metric_out_pipe[stage] = value;
+    end
+  endgenerate
+
+  wire [PZL_CPR_ERR_W-1:0] y_i_pipe[PZL_CPR_LOCK_STAGE:PZL_CPR_WRITE_STAGE];
+
+  assign y_i_pipe[PZL_CPR_LOCK_STAGE] = frequency_use_s11 ? y_i_s11 : {PZL_CPR_ERR_W{1'b0}};
+
+  generate
+    for (stage = STAGE_12; stage <= PZL_CPR_WRITE_STAGE; stage = stage + 1) begin : g_y_i
+      reg [PZL_CPR_ERR_W-1:0] value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= y_i_pipe[stage-1];
+      end
+
+      assign y_i_pipe[stage] = value;
+    end
+  endgenerate
+
+  wire [PZL_CPR_ERR_W-1:0] y_q_pipe[PZL_CPR_LOCK_STAGE:PZL_CPR_WRITE_STAGE];
+
+  assign y_q_pipe[PZL_CPR_LOCK_STAGE] = frequency_use_s11 ? y_q_s11 : {PZL_CPR_ERR_W{1'b0}};
+
+  generate
+    for (stage = STAGE_12; stage <= PZL_CPR_WRITE_STAGE; stage = stage + 1) begin : g_y_q
+      reg [PZL_CPR_ERR_W-1:0] value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= y_q_pipe[stage-1];
+      end
+
+      assign y_q_pipe[stage] = value;
+    end
+  endgenerate
 
   // s12: detector difference
   wire signed [PZL_CPR_FD_DIFF_W-1:0] fd_forward_floor_s12 = {
@@ -424,13 +621,13 @@ module pzl_cpr_detect (
   };
   reg signed [PZL_CPR_FD_DIFF_W-1:0] fd_diff_s13;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[13]) begin
     fd_diff_s13       <= fd_forward_floor_s12 - fd_backward_floor_s12;
     frequency_use_s13 <= frequency_use_s12;
   end
 
   // s13: detector saturation
-  always @(posedge clk) begin
+  always @(posedge stage_clk[PZL_CPR_WRITE_STAGE]) begin
     if (!frequency_use_s13) begin
       fd_s14 <= {PZL_CPR_FD_W{1'b0}};
     end else if (fd_diff_s13 > FD_MAX) begin
@@ -442,8 +639,8 @@ module pzl_cpr_detect (
     end
   end
 
-  assign lock_s14   = lock_pipe_out[PZL_CPR_WRITE_STAGE];
-  assign metric_s14 = metric_pipe_out[PZL_CPR_WRITE_STAGE];
+  assign lock_s14   = lock_out_pipe[PZL_CPR_WRITE_STAGE];
+  assign metric_s14 = metric_out_pipe[PZL_CPR_WRITE_STAGE];
   assign y_i_s14    = y_i_pipe[PZL_CPR_WRITE_STAGE];
   assign y_q_s14    = y_q_pipe[PZL_CPR_WRITE_STAGE];
 

@@ -1,9 +1,9 @@
 module pzl_cpr_loop (
     clk,
     rst_n,
+    stage_clk,
     pre_valid,
     pre_slot,
-    valid_s0,
     first_s0,
     gain_s1,
     cacq_s1,
@@ -43,10 +43,10 @@ module pzl_cpr_loop (
 
   input wire clk;
   input wire rst_n;
+  input wire [PZL_CPR_READBACK_STAGE:1] stage_clk;
 
   input wire pre_valid;
   input wire [SLOT_W-1:0] pre_slot;
-  input wire valid_s0;
   input wire first_s0;
   input wire [PZL_CPR_GAIN_W-1:0] gain_s1;
   input wire [PZL_CPR_CACQ_W-1:0] cacq_s1;
@@ -95,42 +95,29 @@ module pzl_cpr_loop (
   reg        [PZL_CPR_COUNT_W-1:0] count_s1;
   reg signed [   PZL_CPR_FD_W-1:0] fd_s1;
 
-  always @(posedge clk) begin
-    if (valid_s0) begin
-      if (first_s0) begin
-        phase_s1  <= {PZL_CPR_PHASE_W{1'b0}};
-        freq_s1   <= {PZL_CPR_FREQ_W{1'b0}};
-        metric_s1 <= {PZL_CPR_METRIC_W{1'b0}};
-        lock_s1   <= 1'b0;
-        acq_s1    <= 1'b1;
-        count_s1  <= {PZL_CPR_COUNT_W{1'b0}};
-        prev_i_s1 <= {PZL_CPR_ERR_W{1'b0}};
-        prev_q_s1 <= {PZL_CPR_ERR_W{1'b0}};
-        fd_s1     <= {PZL_CPR_FD_W{1'b0}};
-      end else begin
-        phase_s1  <= context_s0[PZL_CPR_CTX_PHASE_LSB+:PZL_CPR_PHASE_W];
-        freq_s1   <= context_s0[PZL_CPR_CTX_FREQ_LSB+:PZL_CPR_FREQ_W];
-        metric_s1 <= context_s0[PZL_CPR_CTX_METRIC_LSB+:PZL_CPR_METRIC_W];
-        lock_s1   <= context_s0[PZL_CPR_CTX_LOCK_BIT];
-        acq_s1    <= context_s0[PZL_CPR_CTX_ACQ_BIT];
-        count_s1  <= context_s0[PZL_CPR_CTX_COUNT_LSB+:PZL_CPR_COUNT_W];
-        prev_i_s1 <= context_s0[PZL_CPR_CTX_PREV_I_LSB+:PZL_CPR_ERR_W];
-        prev_q_s1 <= context_s0[PZL_CPR_CTX_PREV_Q_LSB+:PZL_CPR_ERR_W];
-        fd_s1     <= context_s0[PZL_CPR_CTX_FD_LSB+:PZL_CPR_FD_W];
-      end
+  always @(posedge stage_clk[1]) begin
+    if (first_s0) begin
+      phase_s1  <= {PZL_CPR_PHASE_W{1'b0}};
+      freq_s1   <= {PZL_CPR_FREQ_W{1'b0}};
+      metric_s1 <= {PZL_CPR_METRIC_W{1'b0}};
+      lock_s1   <= 1'b0;
+      acq_s1    <= 1'b1;
+      count_s1  <= {PZL_CPR_COUNT_W{1'b0}};
+      prev_i_s1 <= {PZL_CPR_ERR_W{1'b0}};
+      prev_q_s1 <= {PZL_CPR_ERR_W{1'b0}};
+      fd_s1     <= {PZL_CPR_FD_W{1'b0}};
+    end else begin
+      phase_s1  <= context_s0[PZL_CPR_CTX_PHASE_LSB+:PZL_CPR_PHASE_W];
+      freq_s1   <= context_s0[PZL_CPR_CTX_FREQ_LSB+:PZL_CPR_FREQ_W];
+      metric_s1 <= context_s0[PZL_CPR_CTX_METRIC_LSB+:PZL_CPR_METRIC_W];
+      lock_s1   <= context_s0[PZL_CPR_CTX_LOCK_BIT];
+      acq_s1    <= context_s0[PZL_CPR_CTX_ACQ_BIT];
+      count_s1  <= context_s0[PZL_CPR_CTX_COUNT_LSB+:PZL_CPR_COUNT_W];
+      prev_i_s1 <= context_s0[PZL_CPR_CTX_PREV_I_LSB+:PZL_CPR_ERR_W];
+      prev_q_s1 <= context_s0[PZL_CPR_CTX_PREV_Q_LSB+:PZL_CPR_ERR_W];
+      fd_s1     <= context_s0[PZL_CPR_CTX_FD_LSB+:PZL_CPR_FD_W];
     end
   end
-
-  // carried fields
-  reg [PZL_CPR_PHASE_W-1:0] phase_pipe[2:PZL_CPR_WRITE_STAGE-1];
-  reg [PZL_CPR_FREQ_W-1:0] freq_pipe[2:3];
-  reg acq_pipe[2:PZL_CPR_ACQ_STAGE];
-  reg fll_on_pipe[2:PZL_CPR_ACQ_STAGE];
-  reg [PZL_CPR_COUNT_W-1:0] count_plus_pipe[2:PZL_CPR_ACQ_STAGE];
-  reg reached_pipe[3:PZL_CPR_ACQ_STAGE];
-  reg [PZL_CPR_COUNT_W-1:0] count_limit_s2;
-  reg [PZL_CPR_GAIN_W-1:0] gain_pipe[2:PZL_CPR_GAIN_STAGE];
-  reg [PZL_GAIN_SHIFT_W-1:0] fll_shift_s2;
 
   // s1: acquisition gain boost, counter step and limit
   localparam KP_SHIFT_LSB = PZL_GAIN_MANT_W;
@@ -155,40 +142,135 @@ module pzl_cpr_loop (
   wire [PZL_CPR_INTERVAL_W-1:0] interval_s1 = acq_s1 ? cacq_s1[CACQ_DWELL_LSB+:PZL_CPR_INTERVAL_W]
                                                      : cacq_s1[CACQ_LOSS_LSB+:PZL_CPR_INTERVAL_W];
 
-  always @(posedge clk) begin : carried_fields
-    integer stage;
-    phase_pipe[2]      <= phase_s1;
-    freq_pipe[2]       <= freq_s1;
-    acq_pipe[2]        <= acq_s1;
-    fll_on_pipe[2]     <= cacq_s1[0+:PZL_GAIN_MANT_W] != {PZL_GAIN_MANT_W{1'b0}};
-    count_plus_pipe[2] <= count_s1 + 1'b1;
-    count_limit_s2     <= {{(PZL_CPR_COUNT_W - 1) {1'b0}}, 1'b1} << interval_s1;
-    gain_pipe[2]       <= gain_boosted_s1;
-    fll_shift_s2       <= cacq_s1[CACQ_SHIFT_LSB+:PZL_GAIN_SHIFT_W];
-    freq_pipe[3]       <= freq_pipe[2];
-    reached_pipe[3]    <= count_plus_pipe[2] == count_limit_s2;
-    for (stage = 3; stage <= PZL_CPR_WRITE_STAGE - 1; stage = stage + 1) begin
-      phase_pipe[stage] <= phase_pipe[stage-1];
-    end
-    for (stage = 3; stage <= PZL_CPR_ACQ_STAGE; stage = stage + 1) begin
-      acq_pipe[stage]        <= acq_pipe[stage-1];
-      fll_on_pipe[stage]     <= fll_on_pipe[stage-1];
-      count_plus_pipe[stage] <= count_plus_pipe[stage-1];
-    end
-    for (stage = 4; stage <= PZL_CPR_ACQ_STAGE; stage = stage + 1) begin
-      reached_pipe[stage] <= reached_pipe[stage-1];
-    end
-    for (stage = 3; stage <= PZL_CPR_GAIN_STAGE; stage = stage + 1) begin
-      gain_pipe[stage] <= gain_pipe[stage-1];
-    end
+  reg [PZL_CPR_COUNT_W-1:0] count_limit_s2;
+  reg [PZL_GAIN_SHIFT_W-1:0] fll_shift_s2;
+
+  always @(posedge stage_clk[2]) begin
+    count_limit_s2 <= {{(PZL_CPR_COUNT_W - 1) {1'b0}}, 1'b1} << interval_s1;
+    fll_shift_s2   <= cacq_s1[CACQ_SHIFT_LSB+:PZL_GAIN_SHIFT_W];
   end
+
+  // carried fields
+  genvar stage;
+
+  wire [PZL_CPR_PHASE_W-1:0] phase_pipe[1:PZL_CPR_WRITE_STAGE - 1];
+
+  assign phase_pipe[1] = phase_s1;
+
+  generate
+    for (stage = 2; stage <= PZL_CPR_WRITE_STAGE - 1; stage = stage + 1) begin : g_phase
+      reg [PZL_CPR_PHASE_W-1:0] value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= phase_pipe[stage-1];
+      end
+
+      assign phase_pipe[stage] = value;
+    end
+  endgenerate
+
+  wire [PZL_CPR_FREQ_W-1:0] freq_pipe[1:3];
+
+  assign freq_pipe[1] = freq_s1;
+
+  generate
+    for (stage = 2; stage <= 3; stage = stage + 1) begin : g_freq
+      reg [PZL_CPR_FREQ_W-1:0] value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= freq_pipe[stage-1];
+      end
+
+      assign freq_pipe[stage] = value;
+    end
+  endgenerate
+
+  wire acq_pipe[1:PZL_CPR_ACQ_STAGE];
+
+  assign acq_pipe[1] = acq_s1;
+
+  generate
+    for (stage = 2; stage <= PZL_CPR_ACQ_STAGE; stage = stage + 1) begin : g_acq
+      reg value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= acq_pipe[stage-1];
+      end
+
+      assign acq_pipe[stage] = value;
+    end
+  endgenerate
+
+  wire fll_on_pipe[1:PZL_CPR_ACQ_STAGE];
+
+  assign fll_on_pipe[1] = cacq_s1[0+:PZL_GAIN_MANT_W] != {PZL_GAIN_MANT_W{1'b0}};
+
+  generate
+    for (stage = 2; stage <= PZL_CPR_ACQ_STAGE; stage = stage + 1) begin : g_fll_on
+      reg value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= fll_on_pipe[stage-1];
+      end
+
+      assign fll_on_pipe[stage] = value;
+    end
+  endgenerate
+
+  wire [PZL_CPR_COUNT_W-1:0] count_plus_pipe[1:PZL_CPR_ACQ_STAGE];
+
+  assign count_plus_pipe[1] = count_s1 + 1'b1;
+
+  generate
+    for (stage = 2; stage <= PZL_CPR_ACQ_STAGE; stage = stage + 1) begin : g_count_plus
+      reg [PZL_CPR_COUNT_W-1:0] value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= count_plus_pipe[stage-1];
+      end
+
+      assign count_plus_pipe[stage] = value;
+    end
+  endgenerate
+
+  wire reached_pipe[2:PZL_CPR_ACQ_STAGE];
+
+  assign reached_pipe[2] = count_plus_pipe[2] == count_limit_s2;
+
+  generate
+    for (stage = 3; stage <= PZL_CPR_ACQ_STAGE; stage = stage + 1) begin : g_reached
+      reg value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= reached_pipe[stage-1];
+      end
+
+      assign reached_pipe[stage] = value;
+    end
+  endgenerate
+
+  wire [PZL_CPR_GAIN_W-1:0] gain_pipe[1:PZL_CPR_GAIN_STAGE];
+
+  assign gain_pipe[1] = gain_boosted_s1;
+
+  generate
+    for (stage = 2; stage <= PZL_CPR_GAIN_STAGE; stage = stage + 1) begin : g_gain
+      reg [PZL_CPR_GAIN_W-1:0] value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= gain_pipe[stage-1];
+      end
+
+      assign gain_pipe[stage] = value;
+    end
+  endgenerate
 
   // s1: frequency detector gain, only while acquiring without lock
   wire fll_active_s1 = acq_s1 && !lock_s1;
   wire [PZL_GAIN_MANT_W-1:0] fll_mant_s1 = fll_active_s1 ? cacq_s1[0+:PZL_GAIN_MANT_W] : {PZL_GAIN_MANT_W{1'b0}};
   reg signed [PZL_CPR_FLL_TERM_W-1:0] fll_product_s2;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[2]) begin
     fll_product_s2 <= fd_s1 * $signed({1'b0, fll_mant_s1});
   end
 
@@ -200,20 +282,26 @@ module pzl_cpr_loop (
   /* verilator lint_on UNUSEDSIGNAL */
   reg [PZL_CPR_FREQ_W-1:0] fll_term_s3;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[3]) begin
     fll_term_s3 <= fll_shifted_s2[PZL_CPR_FREQ_W-1:0];
   end
 
   // s3: frequency term added
-  reg [PZL_CPR_FREQ_W-1:0] freq_early_pipe[4:PZL_CPR_WRITE_STAGE-1];
+  wire [PZL_CPR_FREQ_W-1:0] freq_early_pipe[3:PZL_CPR_WRITE_STAGE - 1];
 
-  always @(posedge clk) begin : early_frequency
-    integer stage;
-    freq_early_pipe[4] <= freq_pipe[3] + fll_term_s3;
-    for (stage = 5; stage <= PZL_CPR_WRITE_STAGE - 1; stage = stage + 1) begin
-      freq_early_pipe[stage] <= freq_early_pipe[stage-1];
+  assign freq_early_pipe[3] = freq_pipe[3] + fll_term_s3;
+
+  generate
+    for (stage = 4; stage <= PZL_CPR_WRITE_STAGE - 1; stage = stage + 1) begin : g_freq_early
+      reg [PZL_CPR_FREQ_W-1:0] value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= freq_early_pipe[stage-1];
+      end
+
+      assign freq_early_pipe[stage] = value;
     end
-  end
+  endgenerate
 
   // s11: acquisition state, reported lock
   wire acq_s11 = acq_pipe[PZL_CPR_ACQ_STAGE];
@@ -223,21 +311,47 @@ module pzl_cpr_loop (
   wire acq_next_s11 = fll_on_s11 && (acq_s11 ^ (advance_s11 && reached_s11));
   wire [PZL_CPR_COUNT_W-1:0] count_next_s11 = (fll_on_s11 && advance_s11 && !reached_s11)
                                             ? count_plus_pipe[PZL_CPR_ACQ_STAGE] : {PZL_CPR_COUNT_W{1'b0}};
-  reg acq_next_pipe[PZL_CPR_ACQ_STAGE+1:PZL_CPR_WRITE_STAGE];
-  reg [PZL_CPR_COUNT_W-1:0] count_next_pipe[PZL_CPR_ACQ_STAGE+1:PZL_CPR_WRITE_STAGE];
   reg clock_s12;
 
-  always @(posedge clk) begin : acquisition_update
-    integer stage;
-    acq_next_pipe[PZL_CPR_ACQ_STAGE+1]   <= acq_next_s11;
-    count_next_pipe[PZL_CPR_ACQ_STAGE+1] <= count_next_s11;
-    clock_s12                            <= lock_s11 && !acq_next_s11;
-    clock_s13                            <= clock_s12;
-    for (stage = PZL_CPR_ACQ_STAGE + 2; stage <= PZL_CPR_WRITE_STAGE; stage = stage + 1) begin
-      acq_next_pipe[stage]   <= acq_next_pipe[stage-1];
-      count_next_pipe[stage] <= count_next_pipe[stage-1];
-    end
+  always @(posedge stage_clk[PZL_CPR_ACQ_STAGE+1]) begin
+    clock_s12 <= lock_s11 && !acq_next_s11;
   end
+
+  always @(posedge stage_clk[PZL_CPR_OUT_STAGE]) begin
+    clock_s13 <= clock_s12;
+  end
+
+  wire acq_next_pipe[PZL_CPR_ACQ_STAGE:PZL_CPR_WRITE_STAGE];
+
+  assign acq_next_pipe[PZL_CPR_ACQ_STAGE] = acq_next_s11;
+
+  generate
+    for (stage = PZL_CPR_ACQ_STAGE + 1; stage <= PZL_CPR_WRITE_STAGE; stage = stage + 1) begin : g_acq_next
+      reg value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= acq_next_pipe[stage-1];
+      end
+
+      assign acq_next_pipe[stage] = value;
+    end
+  endgenerate
+
+  wire [PZL_CPR_COUNT_W-1:0] count_next_pipe[PZL_CPR_ACQ_STAGE:PZL_CPR_WRITE_STAGE];
+
+  assign count_next_pipe[PZL_CPR_ACQ_STAGE] = count_next_s11;
+
+  generate
+    for (stage = PZL_CPR_ACQ_STAGE + 1; stage <= PZL_CPR_WRITE_STAGE; stage = stage + 1) begin : g_count_next
+      reg [PZL_CPR_COUNT_W-1:0] value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= count_next_pipe[stage-1];
+      end
+
+      assign count_next_pipe[stage] = value;
+    end
+  endgenerate
 
   // s11: loop gain products
   wire [PZL_GAIN_MANT_W-1:0] kp_mant_s11 = gain_pipe[11][0+:PZL_GAIN_MANT_W];
@@ -245,7 +359,7 @@ module pzl_cpr_loop (
   reg signed [PZL_CPR_TERM_W-1:0] kp_product_s12;
   reg signed [PZL_CPR_TERM_W-1:0] ki_product_s12;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[12]) begin
     kp_product_s12 <= error_s11 * $signed({1'b0, kp_mant_s11});
     ki_product_s12 <= error_s11 * $signed({1'b0, ki_mant_s11});
   end
@@ -263,7 +377,7 @@ module pzl_cpr_loop (
   reg [PZL_CPR_PHASE_W-1:0] kp_term_s13;
   reg [PZL_CPR_FREQ_W-1:0] ki_term_s13;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[13]) begin
     kp_term_s13 <= kp_shifted_s12[PZL_CPR_PHASE_W-1:0];
     ki_term_s13 <= ki_shifted_s12[PZL_CPR_FREQ_W-1:0];
   end
@@ -272,7 +386,7 @@ module pzl_cpr_loop (
   reg [PZL_CPR_FREQ_W-1:0] freq_next_s14;
   reg [PZL_CPR_PHASE_W-1:0] phase_partial_s14;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[14]) begin
     freq_next_s14     <= freq_early_pipe[13] + ki_term_s13;
     phase_partial_s14 <= phase_pipe[13] + kp_term_s13;
   end
@@ -301,12 +415,10 @@ module pzl_cpr_loop (
   reg                      lock_s15;
   reg                      acq_s15;
 
-  always @(posedge clk) begin
-    if (write_s14) begin
-      freq_s15 <= freq_next_s14;
-      lock_s15 <= lock_s14 && !acq_next_s14;
-      acq_s15  <= acq_next_s14;
-    end
+  always @(posedge stage_clk[PZL_CPR_READBACK_STAGE]) begin
+    freq_s15 <= freq_next_s14;
+    lock_s15 <= lock_s14 && !acq_next_s14;
+    acq_s15  <= acq_next_s14;
   end
 
   genvar carrier;
