@@ -308,6 +308,7 @@ module pzl_cpr #(
   wire [   PZL_CPR_ERR_W-1:0] prev_q_s1;
   wire [   PZL_CPR_ERR_W-1:0] error_s11;
   wire                        lock_s11;
+  wire                        acq_s11;
   wire                        clock_s13;
   wire                        lock_s14;
   wire [PZL_CPR_METRIC_W-1:0] metric_s14;
@@ -332,6 +333,7 @@ module pzl_cpr #(
       .cacq_s1   (cacq_s1),
       .error_s11 (error_s11),
       .lock_s11  (lock_s11),
+      .acq_s11   (acq_s11),
       .write_s14 (write_s14),
       .slot_s14  (slot_s14),
       .write_s15 (write_s15),
@@ -479,6 +481,7 @@ module pzl_cpr #(
       .prev_q_s1   (prev_q_s1),
       .z_i_s6      (z_i_s6),
       .z_q_s6      (z_q_s6),
+      .acq_s11     (acq_s11),
       .error_s11   (error_s11),
       .lock_s11    (lock_s11),
       .lock_s14    (lock_s14),

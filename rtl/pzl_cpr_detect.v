@@ -9,6 +9,7 @@ module pzl_cpr_detect (
     prev_q_s1,
     z_i_s6,
     z_q_s6,
+    acq_s11,
     error_s11,
     lock_s11,
     lock_s14,
@@ -51,6 +52,7 @@ module pzl_cpr_detect (
   input wire signed [PZL_DATA_W-1:0] z_i_s6;
   input wire signed [PZL_DATA_W-1:0] z_q_s6;
 
+  input wire acq_s11;
   output wire signed [PZL_CPR_ERR_W-1:0] error_s11;
   output wire lock_s11;
   output wire lock_s14;
@@ -511,12 +513,19 @@ module pzl_cpr_detect (
   wire lock_next_s11 = lock_pipe[PZL_CPR_LOCK_STAGE] ? (metric_next_s11 >= lock_off_level_s11)
                                                      : (metric_next_s11 >= lock_on_level_s11);
 
-  // phase error, inner ring weighted up so that the outer ring alone cannot hold a 30 degree lock
+  // phase error, inner ring weighted up so that the outer ring alone cannot hold a 30 degree lock,
+  // and by half as much once tracking to keep its noise out of the loop
   localparam INNER_W = PZL_CPR_ERR_W + PZL_CPR_INNER_SHIFT;
   localparam signed [INNER_W-1:0] INNER_MAX = (1 <<< (PZL_CPR_ERR_W - 1)) - 1;
   localparam signed [INNER_W-1:0] INNER_MIN = -(1 <<< (PZL_CPR_ERR_W - 1));
 
-  wire signed [INNER_W-1:0] inner_wide_s11 = {y_q_s11, {PZL_CPR_INNER_SHIFT{1'b0}}};
+  wire signed [INNER_W-1:0] inner_acq_s11 = {y_q_s11, {PZL_CPR_INNER_SHIFT{1'b0}}};
+  wire signed [INNER_W-1:0] inner_track_s11 = {
+    {(PZL_CPR_INNER_SHIFT - PZL_CPR_TRACK_SHIFT) {y_q_s11[PZL_CPR_ERR_W-1]}},
+    y_q_s11,
+    {PZL_CPR_TRACK_SHIFT{1'b0}}
+  };
+  wire signed [INNER_W-1:0] inner_wide_s11 = acq_s11 ? inner_acq_s11 : inner_track_s11;
   reg signed [PZL_CPR_ERR_W-1:0] inner_error_s11;
 
   always @(*) begin

@@ -9,6 +9,7 @@ module pzl_cpr_loop (
     cacq_s1,
     error_s11,
     lock_s11,
+    acq_s11,
     write_s14,
     slot_s14,
     write_s15,
@@ -52,6 +53,7 @@ module pzl_cpr_loop (
   input wire [PZL_CPR_CACQ_W-1:0] cacq_s1;
   input wire signed [PZL_CPR_ERR_W-1:0] error_s11;
   input wire lock_s11;
+  output wire acq_s11;
   input wire write_s14;
   input wire [SLOT_W-1:0] slot_s14;
   input wire write_s15;
@@ -304,7 +306,7 @@ module pzl_cpr_loop (
   endgenerate
 
   // s11: acquisition state, reported lock
-  wire acq_s11 = acq_pipe[PZL_CPR_ACQ_STAGE];
+  assign acq_s11 = acq_pipe[PZL_CPR_ACQ_STAGE];
   wire fll_on_s11 = fll_on_pipe[PZL_CPR_ACQ_STAGE];
   wire reached_s11 = reached_pipe[PZL_CPR_ACQ_STAGE];
   wire advance_s11 = acq_s11 ? lock_s11 : !lock_s11;

@@ -54,6 +54,7 @@ localparam PZL_CPR_FLL_OFFSET   = 12;
 localparam PZL_CPR_FLL_TERM_W   = PZL_CPR_FD_W + PZL_GAIN_MANT_W;
 localparam PZL_CPR_FLL_WIDE_W   = PZL_CPR_FLL_TERM_W + PZL_CPR_FLL_OFFSET;
 localparam PZL_CPR_INNER_SHIFT  = 3;
+localparam PZL_CPR_TRACK_SHIFT  = 2;
 
 // acquisition gain boost, subtracted from the shifts and halved once locked
 localparam PZL_CPR_ACQ_KP_BOOST = 2;

@@ -12,6 +12,7 @@ class CprRef {
   static constexpr int kKpBoost = 2;
   static constexpr int kKiBoost = 4;
   static constexpr int kInnerShift = 3;
+  static constexpr int kTrackShift = 2;
   static constexpr int64_t kWeakPower = 1048576;
 
   struct Output {
@@ -181,7 +182,7 @@ class CprRef {
     // stripped symbol and phase error
     const int64_t strip_i = floor_shift(abs_i * c + abs_q * s, 14);
     const int64_t strip_q = floor_shift(sign_i * sign_q * (abs_q * c - abs_i * s), 14);
-    const int64_t error = weak ? 0 : (detect ? strip_q : sat(strip_q * (int64_t{1} << kInnerShift), 18));
+    const int64_t error = weak ? 0 : (detect ? strip_q : sat(strip_q * (int64_t{1} << (state.acq ? kInnerShift : kTrackShift)), 18));
     const bool fd_use = detect && !weak;
     const int64_t y_i = fd_use ? strip_i : 0;
     const int64_t y_q = fd_use ? strip_q : 0;

@@ -362,6 +362,7 @@ class Bench {
   uint64_t locked_symbols(int slot) const { return locked_symbols_[slot]; }
   bool acquiring_readback(int slot) { return (top_->cpr_acquiring >> slot) & 1; }
   uint64_t cycle() const { return cycle_; }
+  uint32_t model_phase(int slot) const { return ref_.carrier(slot).phase; }
   Signal& signal(int slot) { return signals_[slot]; }
 
  private:
@@ -591,6 +592,39 @@ int run_ring(uint32_t seed) {
   return failures;
 }
 
+// 16-APSK carriers in tracking are stepped by 30 degrees, where the outer ring alone would hold them,
+// and must return to a phase the whole constellation shares
+int run_slip_back(uint32_t seed) {
+  Bench bench(seed);
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    Signal signal;
+    signal.mod = 3;
+    signal.ratio = slot % 2 ? 3.15 : 2.57;
+    signal.freq = (slot % 3 - 1) * 1.0e-3;
+    signal.phase = 0.5 * slot;
+    signal.noise = noise_for(slot < 4 ? 18.0 : 24.0);
+    bench.set_shadow(slot, 0x07u, kCloopReset, kCacqReset, apsk_word(signal.ratio));
+    bench.enable(slot, signal);
+  }
+  bench.direct_apply_all();
+  for (int cycle = 0; cycle < 300000; ++cycle) bench.step(false);
+  for (int slot = 0; slot < kCarriers; ++slot) bench.signal(slot).phase += (slot % 2 ? 1.0 : -1.0) * M_PI / 6.0;
+  for (int cycle = 0; cycle < 200000; ++cycle) bench.step(false);
+  bench.drain();
+  int failures = 0;
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    const double estimate = 2.0 * M_PI * bench.model_phase(slot) / 4294967296.0;
+    const double error = std::remainder(bench.signal(slot).phase - estimate, M_PI / 2.0) * 180.0 / M_PI;
+    const bool pass = bench.lock_readback(slot) && std::fabs(error) < 5.0;
+    std::printf("slip back slot %d ratio %.2f: phase error %+.2f degrees mod 90, lock %d %s\n", slot,
+                bench.signal(slot).ratio, error, bench.lock_readback(slot), pass ? "" : "FAIL");
+    if (!pass) ++failures;
+  }
+  std::printf("slip back: %llu tokens checked against the reference\n",
+              static_cast<unsigned long long>(bench.checked()));
+  return failures;
+}
+
 // random configuration, applies, direct applies, restarts and raw inputs
 int run_random(uint32_t seed) {
   Bench bench(seed);
@@ -621,6 +655,7 @@ int main(int argc, char** argv) {
   failures += run_loss(5);
   failures += run_silent(6);
   failures += run_ring(7);
+  failures += run_slip_back(8);
   failures += run_random(2);
   failures += run_random(3);
   if (failures != 0) {
