@@ -625,6 +625,48 @@ int run_slip_back(uint32_t seed) {
   return failures;
 }
 
+// locked carriers whose input goes silent must report lock no later than the bound of the
+// reset CLOCK value, 134 symbols
+int run_signal_loss(uint32_t seed) {
+  Bench bench(seed);
+  const uint64_t bound = 134;
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    Signal signal;
+    signal.mod = slot % 4;
+    signal.freq = (slot % 2 ? 1.0 : -1.0) * 1.0e-3;
+    signal.noise = noise_for(25.0);
+    bench.set_shadow(slot, 0x01u | (static_cast<uint32_t>(signal.mod) << 1), kCloopReset, kCacqReset);
+    bench.enable(slot, signal);
+  }
+  bench.direct_apply_all();
+  for (int cycle = 0; cycle < 300000; ++cycle) bench.step(false);
+  uint64_t silent_from[kCarriers];
+  int64_t dropped_after[kCarriers];
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    bench.signal(slot).amplitude = 0.0;
+    bench.signal(slot).noise = 0.0;
+    silent_from[slot] = bench.symbols(slot);
+    dropped_after[slot] = bench.lock_readback(slot) ? -1 : 0;
+  }
+  for (int cycle = 0; cycle < 20 * kSpacing * static_cast<int>(bound); ++cycle) {
+    bench.step(false);
+    for (int slot = 0; slot < kCarriers; ++slot) {
+      if (dropped_after[slot] < 0 && !bench.lock_readback(slot)) {
+        dropped_after[slot] = static_cast<int64_t>(bench.symbols(slot) - silent_from[slot]);
+      }
+    }
+  }
+  int failures = 0;
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    // the readback trails the last token sent by at most one symbol
+    const bool pass = dropped_after[slot] > 0 && static_cast<uint64_t>(dropped_after[slot]) <= bound + 1;
+    std::printf("signal loss slot %d mod %d: lock fell %lld symbols after the input went silent %s\n", slot,
+                slot % 4, static_cast<long long>(dropped_after[slot]), pass ? "" : "FAIL");
+    if (!pass) ++failures;
+  }
+  return failures;
+}
+
 // random configuration, applies, direct applies, restarts and raw inputs
 int run_random(uint32_t seed) {
   Bench bench(seed);
@@ -656,6 +698,7 @@ int main(int argc, char** argv) {
   failures += run_silent(6);
   failures += run_ring(7);
   failures += run_slip_back(8);
+  failures += run_signal_loss(9);
   failures += run_random(2);
   failures += run_random(3);
   if (failures != 0) {
