@@ -60,6 +60,7 @@ class CprRef {
   }
 
   const Carrier& carrier(int slot) const { return carriers_[slot]; }
+  uint64_t saturated() const { return saturated_; }
 
   static int64_t sat(int64_t value, int width) {
     const int64_t high = (int64_t{1} << (width - 1)) - 1;
@@ -182,7 +183,9 @@ class CprRef {
     // stripped symbol and phase error
     const int64_t strip_i = floor_shift(abs_i * c + abs_q * s, 14);
     const int64_t strip_q = floor_shift(sign_i * sign_q * (abs_q * c - abs_i * s), 14);
-    const int64_t error = weak ? 0 : (detect ? strip_q : sat(strip_q * (int64_t{1} << (state.acq ? kInnerShift : kTrackShift)), 18));
+    const int64_t inner = strip_q * (int64_t{1} << (state.acq ? kInnerShift : kTrackShift));
+    if (!weak && !detect && inner != sat(inner, 18)) ++saturated_;
+    const int64_t error = weak ? 0 : (detect ? strip_q : sat(inner, 18));
     const bool fd_use = detect && !weak;
     const int64_t y_i = fd_use ? strip_i : 0;
     const int64_t y_q = fd_use ? strip_q : 0;
@@ -242,6 +245,7 @@ class CprRef {
   }
 
  private:
+  uint64_t saturated_ = 0;
   std::vector<Carrier> carriers_;
   int table_[1024];
 };

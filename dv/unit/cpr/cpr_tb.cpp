@@ -363,6 +363,7 @@ class Bench {
   bool acquiring_readback(int slot) { return (top_->cpr_acquiring >> slot) & 1; }
   uint64_t cycle() const { return cycle_; }
   uint32_t model_phase(int slot) const { return ref_.carrier(slot).phase; }
+  uint64_t saturated() const { return ref_.saturated(); }
   Signal& signal(int slot) { return signals_[slot]; }
 
  private:
@@ -667,6 +668,28 @@ int run_signal_loss(uint32_t seed) {
   return failures;
 }
 
+// radii outside the range of the ring ratio unit with strong 16-APSK inputs, so that the weighted
+// inner ring error saturates, checked against the reference only
+int run_large_radii(uint32_t seed) {
+  Bench bench(seed);
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    Signal signal;
+    signal.mod = 3;
+    signal.amplitude = kNominal * (1.5 + 0.25 * slot);
+    signal.freq = (slot % 2 ? 1.0 : -1.0) * 2.0e-3 * (1 + slot % 3);
+    signal.noise = noise_for(20.0);
+    const uint64_t radius = 0x8000u + 0x1000u * static_cast<uint64_t>(slot);
+    bench.set_shadow(slot, 0x07u, kCloopReset, kCacqReset, radius | (radius << 16));
+    bench.enable(slot, signal);
+  }
+  bench.direct_apply_all();
+  for (int cycle = 0; cycle < 150000; ++cycle) bench.step(false);
+  bench.drain();
+  std::printf("large radii: %llu tokens checked against the reference, %llu inner ring errors saturated\n",
+              static_cast<unsigned long long>(bench.checked()), static_cast<unsigned long long>(bench.saturated()));
+  return bench.saturated() == 0 ? 1 : 0;
+}
+
 // random configuration, applies, direct applies, restarts and raw inputs
 int run_random(uint32_t seed) {
   Bench bench(seed);
@@ -699,6 +722,7 @@ int main(int argc, char** argv) {
   failures += run_ring(7);
   failures += run_slip_back(8);
   failures += run_signal_loss(9);
+  failures += run_large_radii(10);
   failures += run_random(2);
   failures += run_random(3);
   if (failures != 0) {
