@@ -15,10 +15,13 @@ namespace {
 constexpr int kCarriers = 8;
 constexpr int kLatency = 13;
 constexpr int kSpacing = 2 * kCarriers;
+constexpr uint64_t kLoadLag = 2 * kCarriers;
 constexpr uint32_t kCloopReset = 0x0DA806C4;
 constexpr uint32_t kCacqReset = 0x00890A80;
 constexpr uint32_t kCacqBypass = 0x00890A00;
 constexpr uint32_t kClockReset = 0x00083050;
+constexpr uint64_t kApskReset = 0x53D6486E1967ull;
+constexpr double kDefaultRatio = 2.85;
 constexpr double kNominal = 8192.0;
 constexpr uint64_t kReadbackDelay = 3;
 
@@ -41,16 +44,27 @@ struct Signal {
   double noise = 0.0;
   bool raw = false;
   int mod = 1;
+  double ratio = kDefaultRatio;
 };
+
+// 16-APSK radii of a ring ratio as the ring ratio unit derives them, Q2.14. The k_a word is not
+// read by the carrier loop and is left at zero.
+uint64_t apsk_word(double ratio) {
+  const double inner = 2.0 / std::sqrt(1.0 + 3.0 * ratio * ratio);
+  const uint64_t r1 = static_cast<uint64_t>(std::lround(inner * 16384.0));
+  const uint64_t r2 = static_cast<uint64_t>(std::lround(inner * ratio * 16384.0));
+  return r1 | (r2 << 16);
+}
 
 class Bench {
  public:
-  explicit Bench(uint32_t seed) : rng_(seed), ref_(kCarriers, kCloopReset, kCacqReset) {
+  explicit Bench(uint32_t seed) : rng_(seed), ref_(kCarriers, kCloopReset, kCacqReset, kApskReset) {
     top_ = new Vpzl_cpr;
     for (int slot = 0; slot < kCarriers; ++slot) {
       shadow_cfg_[slot] = 0x22;
       shadow_cloop_[slot] = kCloopReset;
       shadow_cacq_[slot] = kCacqReset;
+      shadow_apsk_[slot] = kApskReset;
       last_token_[slot] = -1000;
     }
     clock_reg_ = kClockReset;
@@ -82,12 +96,23 @@ class Bench {
     top_->ted_q = 0;
     top_->ted_tlock = 0;
     top_->ctx_direct_apply = 0;
+    drive_shadows();
+    top_->ctx_clock = clock_reg_;
+  }
+
+  void drive_shadows() {
     for (int slot = 0; slot < kCarriers; ++slot) {
       top_->ctx_shadow_cfg[slot] = shadow_cfg_[slot];
       top_->ctx_shadow_cloop[slot] = shadow_cloop_[slot];
       top_->ctx_shadow_cacq[slot] = shadow_cacq_[slot];
     }
-    top_->ctx_clock = clock_reg_;
+    for (int word = 0; word < kCarriers * 48 / 32; ++word) top_->ctx_shadow_apsk[word] = 0;
+    for (int slot = 0; slot < kCarriers; ++slot) {
+      for (int bit = 0; bit < 48; ++bit) {
+        const int index = slot * 48 + bit;
+        if ((shadow_apsk_[slot] >> bit) & 1) top_->ctx_shadow_apsk[index / 32] |= 1u << (index % 32);
+      }
+    }
   }
 
   void edge() {
@@ -118,8 +143,8 @@ class Bench {
     double radius = 1.0;
     double angle = offset + 2.0 * M_PI * point / order;
     if (signal.mod == 3) {
-      // 4+12 APSK at unit energy, ring ratio 2.85
-      const double ratio = 2.85;
+      // 4+12 APSK at unit energy
+      const double ratio = signal.ratio;
       const double inner = 2.0 / std::sqrt(1.0 + 3.0 * ratio * ratio);
       if (point < 4) {
         radius = inner;
@@ -146,13 +171,16 @@ class Bench {
       top_->ctx_clock = clock_reg_;
     }
 
-    // direct apply to a carrier with no token in flight
+    // direct apply to a carrier with no token in flight. Its shadows then stay put and it takes no
+    // marked apply for 2N cycles, as pzl_ctx keeps the commit pending while the units load owed rows.
     int direct = -1;
     if (random_config && (rng_() % 3000) == 0) {
       int candidate = static_cast<int>(rng_() % kCarriers);
-      if (static_cast<int64_t>(cycle_) - last_token_[candidate] > kLatency + 1 && candidate != slot) {
+      if (static_cast<int64_t>(cycle_) - last_token_[candidate] > kLatency + 1 && candidate != slot &&
+          cycle_ >= load_window_end_[candidate]) {
         randomize_shadow(candidate);
         direct = candidate;
+        load_window_end_[candidate] = cycle_ + kLoadLag + 1;
         top_->ctx_direct_apply = 1u << candidate;
         needs_first_[candidate] = (rng_() % 2) == 0;
       }
@@ -164,7 +192,7 @@ class Bench {
       int16_t x_i = 0;
       int16_t x_q = 0;
       symbol(slot, &x_i, &x_q);
-      bool apply = random_config && (rng_() % 300) == 0;
+      bool apply = random_config && cycle_ >= load_window_end_[slot] && (rng_() % 300) == 0;
       if (apply) randomize_shadow(slot);
       bool first = needs_first_[slot] || (random_config && (rng_() % 5000) == 0);
       needs_first_[slot] = false;
@@ -183,17 +211,14 @@ class Bench {
                     static_cast<int64_t>(cycle_ + 1) - last_token_[next_slot] >= kSpacing && (rng_() % 8) != 0;
     top_->ted_pre_valid = planned_send_;
     top_->ted_pre_slot = next_slot;
-    for (int shadow_slot = 0; shadow_slot < kCarriers; ++shadow_slot) {
-      top_->ctx_shadow_cfg[shadow_slot] = shadow_cfg_[shadow_slot];
-      top_->ctx_shadow_cloop[shadow_slot] = shadow_cloop_[shadow_slot];
-      top_->ctx_shadow_cacq[shadow_slot] = shadow_cacq_[shadow_slot];
-    }
+    drive_shadows();
     top_->eval();
 
     // token of the previous cycle is in s0 now and reads the shadows
     if (pending_valid_) {
       if (pending_apply_) {
-        ref_.load(pending_slot_, shadow_cfg_[pending_slot_], shadow_cloop_[pending_slot_], shadow_cacq_[pending_slot_]);
+        ref_.load(pending_slot_, shadow_cfg_[pending_slot_], shadow_cloop_[pending_slot_], shadow_cacq_[pending_slot_],
+                  shadow_apsk_[pending_slot_]);
       }
       Expected expected;
       expected.due = cycle_ - 1 + kLatency;
@@ -211,7 +236,7 @@ class Bench {
       }
     }
     if (direct >= 0) {
-      ref_.load(direct, shadow_cfg_[direct], shadow_cloop_[direct], shadow_cacq_[direct]);
+      ref_.load(direct, shadow_cfg_[direct], shadow_cloop_[direct], shadow_cacq_[direct], shadow_apsk_[direct]);
     }
     check_output();
 
@@ -281,6 +306,14 @@ class Bench {
     }
     shadow_cacq_[slot] = rng_() & 0x00FF1FFF;
     signals_[slot].mod = mod;
+    // a ratio between the limits of EN 302 307-1, or any pair of radii
+    if (rng_() % 4 != 0) {
+      signals_[slot].ratio = 2.57 + 0.58 * (rng_() % 1000) / 1000.0;
+      shadow_apsk_[slot] = apsk_word(signals_[slot].ratio) | (static_cast<uint64_t>(rng_() & 0xFFFF) << 32);
+    } else {
+      shadow_apsk_[slot] = (static_cast<uint64_t>(rng_()) << 16) ^ rng_();
+      shadow_apsk_[slot] &= 0xFFFFFFFFFFFFull;
+    }
   }
 
   void fail(const char* what) {
@@ -294,10 +327,11 @@ class Bench {
     needs_first_[slot] = true;
   }
 
-  void set_shadow(int slot, uint32_t cfg, uint32_t cloop, uint32_t cacq) {
+  void set_shadow(int slot, uint32_t cfg, uint32_t cloop, uint32_t cacq, uint64_t apsk = apsk_word(kDefaultRatio)) {
     shadow_cfg_[slot] = cfg;
     shadow_cloop_[slot] = cloop;
     shadow_cacq_[slot] = cacq;
+    shadow_apsk_[slot] = apsk;
     top_->ctx_direct_apply = 0;
   }
 
@@ -306,7 +340,8 @@ class Bench {
     top_->ctx_direct_apply = (1u << kCarriers) - 1;
     top_->eval();
     for (int slot = 0; slot < kCarriers; ++slot) {
-      ref_.load(slot, shadow_cfg_[slot], shadow_cloop_[slot], shadow_cacq_[slot]);
+      load_window_end_[slot] = cycle_ + kLoadLag + 1;
+      ref_.load(slot, shadow_cfg_[slot], shadow_cloop_[slot], shadow_cacq_[slot], shadow_apsk_[slot]);
     }
     check_output();
     edge();
@@ -327,6 +362,8 @@ class Bench {
   uint64_t locked_symbols(int slot) const { return locked_symbols_[slot]; }
   bool acquiring_readback(int slot) { return (top_->cpr_acquiring >> slot) & 1; }
   uint64_t cycle() const { return cycle_; }
+  uint32_t model_phase(int slot) const { return ref_.carrier(slot).phase; }
+  uint64_t saturated() const { return ref_.saturated(); }
   Signal& signal(int slot) { return signals_[slot]; }
 
  private:
@@ -338,9 +375,11 @@ class Bench {
   uint32_t shadow_cfg_[kCarriers];
   uint32_t shadow_cloop_[kCarriers];
   uint32_t shadow_cacq_[kCarriers];
+  uint64_t shadow_apsk_[kCarriers];
   uint32_t clock_reg_;
   int64_t last_token_[kCarriers];
   uint64_t quiet_until_[kCarriers] = {};
+  uint64_t load_window_end_[kCarriers] = {};
   bool enabled_[kCarriers] = {};
   bool needs_first_[kCarriers] = {};
   Signal signals_[kCarriers];
@@ -512,6 +551,145 @@ int run_silent(uint32_t seed) {
   return failures;
 }
 
+// 16-APSK at the ring ratio limits of EN 302 307-1, at several amplitudes, must acquire and hold lock.
+// The last two carriers have the extreme RING values and are checked against the reference only.
+int run_ring(uint32_t seed) {
+  Bench bench(seed);
+  struct Case {
+    double ratio;
+    double amplitude;
+    double offset;
+    double esn0;
+  };
+  const Case cases[kCarriers] = {{2.57, 1.0, 5.0e-3, 18.0},  {3.15, 1.0, -5.0e-3, 18.0}, {2.57, 0.8, 2.0e-3, 18.0},
+                                 {3.15, 1.25, -2.0e-3, 18.0}, {2.57, 1.0, -1.0e-3, 20.0}, {3.15, 1.0, 1.0e-3, 16.0},
+                                 {2047.0 / 256.0, 1.0, 0.0, 20.0}, {1.0 / 256.0, 1.0, 0.0, 20.0}};
+  const int checked_carriers = 6;
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    Signal signal;
+    signal.mod = 3;
+    signal.ratio = cases[slot].ratio;
+    signal.amplitude = kNominal * cases[slot].amplitude;
+    signal.freq = cases[slot].offset;
+    signal.phase = 0.4 * slot;
+    signal.noise = noise_for(cases[slot].esn0) * cases[slot].amplitude;
+    bench.set_shadow(slot, 0x07u, kCloopReset, kCacqReset, apsk_word(cases[slot].ratio));
+    bench.enable(slot, signal);
+  }
+  bench.direct_apply_all();
+  for (int cycle = 0; cycle < 600000; ++cycle) bench.step(false);
+  bench.drain();
+  int failures = 0;
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    const double estimate = freq_of(bench.freq_readback(slot));
+    const bool locked = bench.lock_readback(slot);
+    const bool pass = slot >= checked_carriers || (locked && std::fabs(estimate - cases[slot].offset) < 1.0e-4);
+    std::printf("ring slot %d ratio %.3f amplitude %.2f offset %+.4f Es/N0 %4.1f dB: estimate %+.6f lock %d %s\n", slot,
+                cases[slot].ratio, cases[slot].amplitude, cases[slot].offset, cases[slot].esn0, estimate, locked,
+                slot >= checked_carriers ? "(reference only)" : (pass ? "" : "FAIL"));
+    if (!pass) ++failures;
+  }
+  std::printf("ring: %llu tokens checked against the reference\n", static_cast<unsigned long long>(bench.checked()));
+  return failures;
+}
+
+// 16-APSK carriers in tracking are stepped by 30 degrees, where the outer ring alone would hold them,
+// and must return to a phase the whole constellation shares
+int run_slip_back(uint32_t seed) {
+  Bench bench(seed);
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    Signal signal;
+    signal.mod = 3;
+    signal.ratio = slot % 2 ? 3.15 : 2.57;
+    signal.freq = (slot % 3 - 1) * 1.0e-3;
+    signal.phase = 0.5 * slot;
+    signal.noise = noise_for(slot < 4 ? 18.0 : 24.0);
+    bench.set_shadow(slot, 0x07u, kCloopReset, kCacqReset, apsk_word(signal.ratio));
+    bench.enable(slot, signal);
+  }
+  bench.direct_apply_all();
+  for (int cycle = 0; cycle < 300000; ++cycle) bench.step(false);
+  for (int slot = 0; slot < kCarriers; ++slot) bench.signal(slot).phase += (slot % 2 ? 1.0 : -1.0) * M_PI / 6.0;
+  for (int cycle = 0; cycle < 200000; ++cycle) bench.step(false);
+  bench.drain();
+  int failures = 0;
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    const double estimate = 2.0 * M_PI * bench.model_phase(slot) / 4294967296.0;
+    const double error = std::remainder(bench.signal(slot).phase - estimate, M_PI / 2.0) * 180.0 / M_PI;
+    const bool pass = bench.lock_readback(slot) && std::fabs(error) < 5.0;
+    std::printf("slip back slot %d ratio %.2f: phase error %+.2f degrees mod 90, lock %d %s\n", slot,
+                bench.signal(slot).ratio, error, bench.lock_readback(slot), pass ? "" : "FAIL");
+    if (!pass) ++failures;
+  }
+  std::printf("slip back: %llu tokens checked against the reference\n",
+              static_cast<unsigned long long>(bench.checked()));
+  return failures;
+}
+
+// locked carriers whose input goes silent must report lock no later than the bound of the
+// reset CLOCK value, 134 symbols
+int run_signal_loss(uint32_t seed) {
+  Bench bench(seed);
+  const uint64_t bound = 134;
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    Signal signal;
+    signal.mod = slot % 4;
+    signal.freq = (slot % 2 ? 1.0 : -1.0) * 1.0e-3;
+    signal.noise = noise_for(25.0);
+    bench.set_shadow(slot, 0x01u | (static_cast<uint32_t>(signal.mod) << 1), kCloopReset, kCacqReset);
+    bench.enable(slot, signal);
+  }
+  bench.direct_apply_all();
+  for (int cycle = 0; cycle < 300000; ++cycle) bench.step(false);
+  uint64_t silent_from[kCarriers];
+  int64_t dropped_after[kCarriers];
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    bench.signal(slot).amplitude = 0.0;
+    bench.signal(slot).noise = 0.0;
+    silent_from[slot] = bench.symbols(slot);
+    dropped_after[slot] = bench.lock_readback(slot) ? -1 : 0;
+  }
+  for (int cycle = 0; cycle < 20 * kSpacing * static_cast<int>(bound); ++cycle) {
+    bench.step(false);
+    for (int slot = 0; slot < kCarriers; ++slot) {
+      if (dropped_after[slot] < 0 && !bench.lock_readback(slot)) {
+        dropped_after[slot] = static_cast<int64_t>(bench.symbols(slot) - silent_from[slot]);
+      }
+    }
+  }
+  int failures = 0;
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    // the readback trails the last token sent by at most one symbol
+    const bool pass = dropped_after[slot] > 0 && static_cast<uint64_t>(dropped_after[slot]) <= bound + 1;
+    std::printf("signal loss slot %d mod %d: lock fell %lld symbols after the input went silent %s\n", slot,
+                slot % 4, static_cast<long long>(dropped_after[slot]), pass ? "" : "FAIL");
+    if (!pass) ++failures;
+  }
+  return failures;
+}
+
+// radii outside the range of the ring ratio unit with strong 16-APSK inputs, so that the weighted
+// inner ring error saturates, checked against the reference only
+int run_large_radii(uint32_t seed) {
+  Bench bench(seed);
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    Signal signal;
+    signal.mod = 3;
+    signal.amplitude = kNominal * (1.5 + 0.25 * slot);
+    signal.freq = (slot % 2 ? 1.0 : -1.0) * 2.0e-3 * (1 + slot % 3);
+    signal.noise = noise_for(20.0);
+    const uint64_t radius = 0x8000u + 0x1000u * static_cast<uint64_t>(slot);
+    bench.set_shadow(slot, 0x07u, kCloopReset, kCacqReset, radius | (radius << 16));
+    bench.enable(slot, signal);
+  }
+  bench.direct_apply_all();
+  for (int cycle = 0; cycle < 150000; ++cycle) bench.step(false);
+  bench.drain();
+  std::printf("large radii: %llu tokens checked against the reference, %llu inner ring errors saturated\n",
+              static_cast<unsigned long long>(bench.checked()), static_cast<unsigned long long>(bench.saturated()));
+  return bench.saturated() == 0 ? 1 : 0;
+}
+
 // random configuration, applies, direct applies, restarts and raw inputs
 int run_random(uint32_t seed) {
   Bench bench(seed);
@@ -541,6 +719,10 @@ int main(int argc, char** argv) {
   failures += run_acquisition(4, acquisition_cycles);
   failures += run_loss(5);
   failures += run_silent(6);
+  failures += run_ring(7);
+  failures += run_slip_back(8);
+  failures += run_signal_loss(9);
+  failures += run_large_radii(10);
   failures += run_random(2);
   failures += run_random(3);
   if (failures != 0) {
