@@ -35,8 +35,17 @@ module pzl_formal_props #(
     input wire [                     1:0] dmp_mod,
     input wire                            dmp_tlock,
     input wire                            dmp_clock,
+    input wire                            ing_idle,
     input wire [   32*NUM_CARRIERS-1:0] ctx_shadow_cfg,
+    input wire [   32*NUM_CARRIERS-1:0] ctx_shadow_step,
+    input wire [   32*NUM_CARRIERS-1:0] ctx_shadow_tloop,
+    input wire [   24*NUM_CARRIERS-1:0] ctx_shadow_tpull,
+    input wire [   32*NUM_CARRIERS-1:0] ctx_shadow_cloop,
+    input wire [   32*NUM_CARRIERS-1:0] ctx_shadow_cacq,
+    input wire [   11*NUM_CARRIERS-1:0] ctx_shadow_ring,
+    input wire [   48*NUM_CARRIERS-1:0] ctx_shadow_apsk,
     input wire [      NUM_CARRIERS-1:0] ctx_pending,
+    input wire [      NUM_CARRIERS-1:0] ctx_mark_pending,
     input wire [      NUM_CARRIERS-1:0] ctx_direct_apply
 );
 
@@ -46,6 +55,8 @@ module pzl_formal_props #(
   localparam NUM_REPORTS = 6;
   localparam [15:0] COMMIT_ADDR = PZL_REG_COMMIT;
   localparam [PZL_SEQ_W-1:0] SEQ_MAX = {PZL_SEQ_W{1'b1}};
+  localparam LOAD_CYCLES = 2 * NUM_CARRIERS;
+  localparam SHADOW_W = 32 + 32 + 32 + 24 + 32 + 32 + 11 + 48;
 
   // apb
   wire              access = psel && penable && pready;
@@ -70,6 +81,16 @@ module pzl_formal_props #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sink_always_ready <= 1'b1;
     else if (!m_axis_tready) sink_always_ready <= 1'b0;
+  end
+
+  // pipeline empty, counted from ing_idle
+  logic [8:0] idle_run;
+  wire        pipeline_empty = idle_run >= 9'(PZL_DRAIN_CYCLES);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) idle_run <= '0;
+    else if (!ing_idle) idle_run <= '0;
+    else if (!pipeline_empty) idle_run <= idle_run + 1'b1;
   end
 
   // pipeline drained after the disable report, from the specification's idle rule
@@ -101,10 +122,25 @@ module pzl_formal_props #(
     logic [          7:0] drain;
     logic [          6:0] reports;
     logic                 fifo_report;
-    logic [          8:0] disable_age;
+    logic                 pending;
+    logic                 applied;
+    logic [          1:0] age;
+    logic [          5:0] load;
+    logic                 last_pending;
+    logic [ SHADOW_W-1:0] last_shadow;
 
     wire                  idle = !enabled && drain == 8'd0;
     wire [           6:0] report_set = reports | {fifo_report, report_hit};
+    wire                  accepted = commit_write && pwdata[c] && !pending;
+    wire                  disable_report = report_hit[0] && pending && !shadow_enable;
+    wire                  expect_direct = pending && age == 2'd2 && !applied && (idle || pipeline_empty);
+    wire                  expect_mark = pending && !applied && !expect_direct;
+    wire                  marked_done = expect_mark && shadow_enable && report_set == 7'h7F;
+    wire                  pending_clear = load == 6'd1 || marked_done;
+    wire [ SHADOW_W-1:0]  shadow = {
+      ctx_shadow_cfg[32*c+:32], ctx_shadow_step[32*c+:32], ctx_shadow_tloop[32*c+:32], ctx_shadow_tpull[24*c+:24],
+      ctx_shadow_cloop[32*c+:32], ctx_shadow_cacq[32*c+:32], ctx_shadow_ring[11*c+:11], ctx_shadow_apsk[48*c+:48]
+    };
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -119,7 +155,12 @@ module pzl_formal_props #(
         drain         <= '0;
         reports       <= '0;
         fifo_report   <= 1'b0;
-        disable_age   <= '0;
+        pending       <= 1'b0;
+        applied       <= 1'b0;
+        age           <= '0;
+        load          <= '0;
+        last_pending  <= 1'b0;
+        last_shadow   <= '0;
       end else begin
         // symbols written and delivered
         if (token) written <= written + 1'b1;
@@ -138,24 +179,41 @@ module pzl_formal_props #(
           track_word <= dmp_word;
         end
 
+        // commit, direct apply and the row load that follows it
+        if (accepted) begin
+          pending <= 1'b1;
+          age     <= 2'd1;
+        end else if (pending) begin
+          if (age != 2'd2) age <= age + 1'b1;
+          if (expect_direct) begin
+            applied <= 1'b1;
+            load    <= 6'(LOAD_CYCLES);
+          end else if (load != 6'd0) begin
+            load <= load - 1'b1;
+          end
+          if (pending_clear) begin
+            pending <= 1'b0;
+            applied <= 1'b0;
+            load    <= '0;
+          end
+        end
+
         // enabled flag and drain timer
         if (drain != 8'd0) drain <= drain - 1'b1;
-        if (ctx_direct_apply[c]) begin
+        if (expect_direct) begin
           enabled <= shadow_enable;
           drain   <= 8'd0;
-        end else if (report_hit[0] && ctx_pending[c] && !shadow_enable) begin
+        end else if (disable_report) begin
           enabled <= 1'b0;
           drain   <= 8'(PZL_DRAIN_CYCLES - 3);
         end
 
         // report set of the pending commit
         fifo_report <= token && dmp_apply;
-        reports     <= ctx_pending[c] ? report_set : 7'd0;
+        reports     <= pending && !pending_clear ? report_set : 7'd0;
 
-        // age of a disable from the ingress report of its last sample
-        if (report_hit[0] && ctx_pending[c] && !shadow_enable) disable_age <= 9'd1;
-        else if (disable_age != 9'd0 && ctx_pending[c]) disable_age <= disable_age + 1'b1;
-        else disable_age <= 9'd0;
+        last_pending <= ctx_pending[c];
+        last_shadow  <= shadow;
       end
     end
 
@@ -188,17 +246,21 @@ module pzl_formal_props #(
     assert property (@(posedge clk) disable iff (!rst_n)
         m_axis_tvalid && sink_always_ready && beat_carrier == SLOT_W'(c) |-> !beat_drop);
 
-    pzl_formal_pending_idle :
+    pzl_formal_direct_apply :
     assert property (@(posedge clk) disable iff (!rst_n)
-        commit_accepted ##1 idle |-> ##2 !ctx_pending[c]);
+        ctx_direct_apply[c] == expect_direct);
 
-    pzl_formal_pending_marked :
+    pzl_formal_pending :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ctx_pending[c] && shadow_enable && report_set == 7'h7F |=> !ctx_pending[c]);
+        ctx_pending[c] == pending);
 
-    pzl_formal_pending_disable :
+    pzl_formal_mark_pending :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ctx_pending[c] && disable_age != 9'd0 |-> disable_age <= 9'(PZL_DRAIN_CYCLES - 2));
+        ctx_mark_pending[c] == expect_mark);
+
+    pzl_formal_shadow_lock :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        last_pending |-> shadow == last_shadow);
   end
 
 endmodule
@@ -240,7 +302,16 @@ bind pzl_ctx pzl_formal_props #(
     .dmp_mod          (dmp_mod),
     .dmp_tlock        (dmp_tlock),
     .dmp_clock        (dmp_clock),
+    .ing_idle         (ing_idle),
     .ctx_shadow_cfg   (ctx_shadow_cfg),
+    .ctx_shadow_step  (ctx_shadow_step),
+    .ctx_shadow_tloop (ctx_shadow_tloop),
+    .ctx_shadow_tpull (ctx_shadow_tpull),
+    .ctx_shadow_cloop (ctx_shadow_cloop),
+    .ctx_shadow_cacq  (ctx_shadow_cacq),
+    .ctx_shadow_ring  (ctx_shadow_ring),
+    .ctx_shadow_apsk  (ctx_shadow_apsk),
     .ctx_pending      (ctx_pending),
+    .ctx_mark_pending (ctx_mark_pending),
     .ctx_direct_apply (ctx_direct_apply)
 );

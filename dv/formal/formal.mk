@@ -4,27 +4,20 @@ FORMAL_JOBS ?= 2
 
 FORMAL_CTX_TASKS := fifo content drop_count fifo_cover
 FORMAL_ISO_TASKS := beats config cover
-FORMAL_RUNS := cone $(addprefix ctx-,$(FORMAL_CTX_TASKS)) $(addprefix iso-,$(FORMAL_ISO_TASKS))
-
-# the commit bounds no longer finish within the task time-out since the
-# shadows are gated field by field, so they run on their own, outside make formal
-FORMAL_COMMIT_RUNS := ctx-pending ctx-pending_drain
+FORMAL_COMMIT_TASKS := commit_drain_cover shadow commit commit_cover shadow_cover
+FORMAL_RUNS := cone $(addprefix commit-,$(FORMAL_COMMIT_TASKS)) $(addprefix ctx-,$(FORMAL_CTX_TASKS)) \
+               $(addprefix iso-,$(FORMAL_ISO_TASKS))
 
 # inputs allowed in the cone of the output beats of pzl_ctx
 FORMAL_BEAT_INPUTS := clk rst_n m_axis_tready dmp_valid dmp_slot dmp_llr dmp_hard dmp_mod dmp_tlock dmp_clock
 
-.PHONY: formal formal-commit formal-clean formal-cone
+.PHONY: formal formal-clean formal-cone
 
 formal:
 	@rm -rf $(FORMAL_DIR)
 	@mkdir -p $(FORMAL_DIR)
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_RUNS)) || true
 	@sh dv/formal/pzl_formal_report.sh $(FORMAL_DIR) $(SBY) $(FORMAL_RUNS)
-
-formal-commit:
-	@mkdir -p $(FORMAL_DIR)
-	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_COMMIT_RUNS)) || true
-	@sh dv/formal/pzl_formal_report.sh $(FORMAL_DIR) $(SBY) $(FORMAL_COMMIT_RUNS)
 
 # the quiet-bus proofs rely on the beats not depending on the bus
 FORMAL_CONE_READ = read_slang --no-synthesis-define -f rtl/pzl_demod.f $(TECH_FILES) -G NUM_CARRIERS=8 --top pzl_ctx
@@ -40,6 +33,10 @@ formal-cone:
 	elif grep -q "Assertion failed" $(FORMAL_DIR)/cone/yosys.log; then \
 	  echo "FAIL" > $(FORMAL_DIR)/cone/status; \
 	fi
+
+formal-commit-%:
+	@cd dv/formal && timeout 900 $(SBY) -f -d ../../$(FORMAL_DIR)/commit-$* pzl_ctx_commit.sby $* \
+	  > ../../$(FORMAL_DIR)/commit-$*.log 2>&1 || true
 
 formal-ctx-%:
 	@cd dv/formal && timeout 900 $(SBY) -f -d ../../$(FORMAL_DIR)/ctx-$* pzl_ctx_seq.sby $* \

@@ -3,8 +3,6 @@ fifo bmc
 content bmc
 drop_count bmc
 fifo_cover cover
-pending bmc
-pending_drain bmc
 
 [options]
 bmc: mode bmc
@@ -13,8 +11,6 @@ multiclock on
 timeout 420
 depth 24
 fifo: depth 22
-pending: depth 120
-pending_drain: depth 412
 
 [engines]
 bmc: abc bmc3
@@ -26,8 +22,6 @@ fifo: read_slang -D QUIET_BUS -D CHECK_FIFO -f pzl_formal_ctx.f
 content: read_slang -D QUIET_BUS -D CHECK_CONTENT -f pzl_formal_ctx.f
 drop_count: read_slang -D DROPS_READS -D CHECK_DROP_COUNT -f pzl_formal_ctx.f
 fifo_cover: read_slang -D QUIET_BUS -D COVER -f pzl_formal_ctx.f
-pending: read_slang -D CHECK_PENDING -f pzl_formal_ctx.f
-pending_drain: read_slang -D COMMIT_BUS -D CHECK_PENDING -D CHECK_PENDING_DRAIN -f pzl_formal_ctx.f
 prep -top pzl_formal_ctx
 techmap t:$shiftx t:$bmux t:$demux
 opt -fast

@@ -114,9 +114,6 @@ module pzl_formal_ctx (
   wire                       m_axis_tvalid;
   wire [               63:0] m_axis_tdata;
   wire                       irq;
-  wire [32*NUM_CARRIERS-1:0] ctx_shadow_cfg;
-  wire [   NUM_CARRIERS-1:0] ctx_pending;
-  wire [   NUM_CARRIERS-1:0] ctx_direct_apply;
 
   pzl_ctx #(
       .NUM_CARRIERS(NUM_CARRIERS)
@@ -172,7 +169,7 @@ module pzl_formal_ctx (
       .dmp_applied_valid(applied_valid[5]),
       .dmp_applied_slot (applied_slot[15+:SLOT_W]),
       .dmp_esn0         ({16 * NUM_CARRIERS{1'b0}}),
-      .ctx_shadow_cfg   (ctx_shadow_cfg),
+      .ctx_shadow_cfg   (),
       .ctx_shadow_step  (),
       .ctx_shadow_tloop (),
       .ctx_shadow_tpull (),
@@ -180,8 +177,9 @@ module pzl_formal_ctx (
       .ctx_shadow_cacq  (),
       .ctx_shadow_ring  (),
       .ctx_shadow_apsk  (),
-      .ctx_pending      (ctx_pending),
-      .ctx_direct_apply (ctx_direct_apply),
+      .ctx_pending      (),
+      .ctx_mark_pending (),
+      .ctx_direct_apply (),
       .ctx_align_hold   (),
       .ctx_resync       (),
       .ctx_agc          (),
@@ -203,17 +201,6 @@ module pzl_formal_ctx (
   wire        carrier_space = paddr >= PZL_CARRIER_BASE && paddr < 16'h1000;
   wire [ 5:0] carrier_index = 6'((paddr - PZL_CARRIER_BASE) >> 6);
   wire [ 5:0] carrier_offset = {paddr[5:2], 2'b00};
-  wire        commit_write = access && pwrite && {paddr[15:2], 2'b00} == COMMIT_ADDR
-                             && pstrb == 4'hF;
-
-  // pipeline empty, counted from ing_idle as the specification defines it
-  reg  [ 8:0] idle_run = 9'd0;
-  wire        pipeline_empty = idle_run >= 9'(PZL_DRAIN_CYCLES);
-
-  always @(posedge clk) begin
-    if (!ing_idle) idle_run <= 9'd0;
-    else if (!pipeline_empty) idle_run <= idle_run + 1'b1;
-  end
 
   // beat fields
   wire [SLOT_W-1:0] beat_carrier = m_axis_tdata[PZL_BEAT_CARRIER_LSB+:SLOT_W];
@@ -225,13 +212,6 @@ module pzl_formal_ctx (
   reg  [      15:0] written       [LIVE];
   reg  [      15:0] next_out      [LIVE];
   reg  [      15:0] lost_seen     [LIVE];
-  reg               enabled       [LIVE];
-  reg  [       7:0] drain         [LIVE];
-  reg  [       6:0] reports       [LIVE];
-  reg               fifo_report   [LIVE];
-  reg  [       2:0] idle_commit   [LIVE];
-  reg               marked_done   [LIVE];
-  reg  [       8:0] disable_age   [LIVE];
   reg               tracked_seen = 1'b0;
   reg  [      31:0] tracked_data;
 
@@ -240,33 +220,11 @@ module pzl_formal_ctx (
       written[c]     = 16'd0;
       next_out[c]    = 16'd0;
       lost_seen[c]   = 16'd0;
-      enabled[c]     = 1'b0;
-      drain[c]       = 8'd0;
-      reports[c]     = 7'd0;
-      fifo_report[c] = 1'b0;
-      idle_commit[c] = 3'd0;
-      marked_done[c] = 1'b0;
-      disable_age[c] = 9'd0;
     end
   end
 
-  wire [LIVE-1:0] idle;
-  wire [LIVE-1:0] commit_accepted;
-  wire [LIVE-1:0] shadow_enable;
-
   for (genvar c = 0; c < LIVE; c++) begin : g_model
-    assign idle[c] = !enabled[c] && drain[c] == 8'd0;
-    assign commit_accepted[c] = commit_write && pwdata[c] && !ctx_pending[c];
-    assign shadow_enable[c] = ctx_shadow_cfg[32*c+PZL_CFG_ENABLE_BIT];
-
     wire token = dmp_valid && dmp_slot == SLOT_W'(c);
-    wire [NUM_REPORTS-1:0] report_hit;
-
-    for (genvar r = 0; r < NUM_REPORTS; r++) begin : g_report
-      assign report_hit[r] = applied_valid[r] && applied_slot[3*r+:SLOT_W] == SLOT_W'(c);
-    end
-
-    wire [6:0] report_set = reports[c] | {fifo_report[c], report_hit};
 
     always @(posedge clk) begin
       if (checking) begin
@@ -276,39 +234,8 @@ module pzl_formal_ctx (
           next_out[c]  <= beat_seq + 1'b1;
           lost_seen[c] <= lost_seen[c] + (beat_seq - next_out[c]);
         end
-
-        // enabled flag and drain timer
-        if (drain[c] != 8'd0) drain[c] <= drain[c] - 1'b1;
-        if (ctx_direct_apply[c]) begin
-          enabled[c] <= shadow_enable[c];
-          drain[c]   <= 8'd0;
-        end else if (report_hit[0] && ctx_pending[c] && !shadow_enable[c]) begin
-          enabled[c] <= 1'b0;
-          drain[c]   <= 8'(PZL_DRAIN_CYCLES - 3);
-        end
-
-        // report set of the pending commit
-        fifo_report[c] <= token && dmp_apply;
-        if (!ctx_pending[c]) reports[c] <= 7'd0;
-        else reports[c] <= report_set;
-        marked_done[c] <= ctx_pending[c] && shadow_enable[c] && report_set == 7'h7F;
-        if (report_hit[0] && ctx_pending[c] && !shadow_enable[c]) disable_age[c] <= 9'd1;
-        else if (disable_age[c] != 9'd0 && ctx_pending[c]) disable_age[c] <= disable_age[c] + 1'b1;
-        else disable_age[c] <= 9'd0;
-
-        // commit ages
-        // commit ages, counted from the cycle of the write
-        idle_commit[c] <= {idle_commit[c][1], idle_commit[c][0] && idle[c], commit_accepted[c]};
-
       end
     end
-
-`ifdef CHECK_PENDING
-    // a token or report needs a carrier in the pipeline
-    always @* begin
-      if (token || report_hit != '0) assume (!idle[c] && !pipeline_empty);
-    end
-`endif
   end
 
   // tracked symbol
@@ -338,14 +265,6 @@ module pzl_formal_ctx (
     if (dmp_valid && last_valid) assume (dmp_slot != last_slot);
 `ifdef QUIET_BUS
     assume (!apb_request);
-`endif
-`ifdef COMMIT_BUS
-    // only configuration writes and commits
-    if (apb_request) begin
-      assume (apb_write && apb_strb == 4'hF);
-      assume ({apb_addr[15:2], 2'b00} == COMMIT_ADDR
-              || (apb_addr[15:7] == PZL_CARRIER_BASE[15:7] && apb_addr[5:2] == PZL_CREG_CFG[5:2]));
-    end
 `endif
 `ifdef DROPS_READS
     // only reads of the drop counters
@@ -424,35 +343,6 @@ module pzl_formal_ctx (
       pzl_formal_cover_tracked: cover (tracked_seen && tracked_beat);
       pzl_formal_cover_stall: cover (m_axis_tvalid && !m_axis_tready && beat_seq == 16'd3);
     end
-  end
-`endif
-
-`ifdef CHECK_PENDING
-  for (genvar c = 0; c < LIVE; c++) begin : g_pending
-    always @* begin
-      if (checking && idle_commit[c][2]) pzl_formal_pending_idle: assert (!ctx_pending[c]);
-    end
-
-    always @* begin
-      if (checking && marked_done[c]) pzl_formal_pending_marked: assert (!ctx_pending[c]);
-    end
-  end
-`endif
-
-`ifdef CHECK_PENDING_DRAIN
-  for (genvar c = 0; c < LIVE; c++) begin : g_drain
-    // idle and applied directly DRAIN cycles after the disabling sample, two before its report
-    always @* begin
-      if (checking && ctx_pending[c] && disable_age[c] != 9'd0) begin
-        pzl_formal_pending_disable: assert (disable_age[c] <= 9'(PZL_DRAIN_CYCLES - 2));
-      end
-    end
-
-`ifdef COVER_PENDING
-    always @* begin
-      if (checking) pzl_formal_cover_disable: cover (ctx_pending[c] && disable_age[c] == 9'(PZL_DRAIN_CYCLES - 2));
-    end
-`endif
   end
 `endif
 

@@ -10,9 +10,12 @@ for run in "$@"; do
   config="$dir/$run/config.sby"
   mode=$(sed -n 's/^mode //p' "$config" 2>/dev/null)
   steps=$(sed -n 's/^depth //p' "$config" 2>/dev/null | tail -n 1)
+  cycles=$steps
+  grep -q '^multiclock on' "$config" 2>/dev/null && cycles=$((steps / 2))
   case $mode in
-    bmc) scope="bounded, $((steps / 2)) cycles from reset" ;;
-    cover) scope="reached within $((steps / 2)) cycles" ;;
+    prove) scope="unbounded, k-induction over $cycles cycles" ;;
+    bmc) scope="bounded, $cycles cycles from reset" ;;
+    cover) scope="reached within $cycles cycles" ;;
     *) scope="netlist cone" ;;
   esac
   if [ "$run" = cone ] || [ "$status" = MISSING ]; then
