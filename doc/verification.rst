@@ -1314,15 +1314,16 @@ A full run with ``MUTANT_JOBS=2`` takes about 11 minutes of wall-clock time.
 Formal
 ------
 
-The formal proofs run with SymbiYosys on ``pzl_ctx`` of the small build
-(``N`` = 8). Carriers 0 and 1 are live and the other six are held disabled:
-no token, report or gap names them and no ``COMMIT`` write sets their bits.
+The formal proofs run with SymbiYosys on the small build (``N`` = 8) and
+are split by unit. The commit rules are proved without a bound on
+``pzl_ctx_commit`` with all eight carriers live, and the shadow lock that
+these proofs rely on is proved on ``pzl_ctx_apb``. The FIFO, beat and
+isolation properties are bounded proofs from reset on the whole of
+``pzl_ctx``, with carriers 0 and 1 live and the other six held disabled: no
+token, report or gap names them and no ``COMMIT`` write sets their bits.
 ``pzl_ctx`` decides the content, order, sequence number and drop flag of
-every beat and holds pending and direct apply, so the properties are stated
-at its ports and at the block's output port, which it drives. The harnesses
-use only the unit ports of :doc:`microarchitecture` and the register map of
-:doc:`interface`, so the rework of the per-carrier storage does not touch
-them.
+every beat and holds pending and direct apply, so these properties are
+stated at its ports and at the block's output port, which it drives.
 
 A proof of the whole chain was not attempted. The small build elaborates to
 about 7,000 word-level cells with 180 multipliers, and a sample reaches the
@@ -1337,9 +1338,12 @@ and the unit tests), not on a proof.
 
    * - File
      - Contents
+   * - ``dv/formal/pzl_formal_commit.sv``
+     - ``pzl_ctx_commit`` with the model of the commit rules
+   * - ``dv/formal/pzl_formal_shadow.sv``
+     - ``pzl_ctx_apb`` with free bus inputs and a free ``ctx_pending``
    * - ``dv/formal/pzl_formal_ctx.sv``
-     - One ``pzl_ctx`` with the model of every property below except
-       isolation
+     - One ``pzl_ctx`` with the model of the FIFO and beat properties
    * - ``dv/formal/pzl_formal_iso.sv``
      - Two copies of ``pzl_ctx`` that share one carrier's stimulus
    * - ``dv/formal/pzl_formal_apb.sv``
@@ -1348,7 +1352,8 @@ and the unit tests), not on a proof.
    * - ``dv/formal/pzl_formal_clock.v``
      - Clock that toggles on every solver step, read with ``read_verilog
        -formal`` because it uses ``$global_clock``
-   * - ``dv/formal/pzl_ctx_seq.sby``, ``pzl_ctx_iso.sby``
+   * - ``dv/formal/pzl_ctx_commit.sby``, ``pzl_ctx_seq.sby``,
+       ``pzl_ctx_iso.sby``
      - Tasks, depths and engines
    * - ``dv/formal/formal.mk``, ``pzl_formal_report.sh``
      - ``make formal`` and its summary
@@ -1356,21 +1361,94 @@ and the unit tests), not on a proof.
      - The concurrent form of every single-copy property, bound to
        ``pzl_ctx`` in every simulation
 
-Every input of the unit is registered in the harness, so it changes only at
-a rising clock edge. The clock gates of the shadow registers and of the FIFO
-tiles are latches, so every task runs with ``multiclock on`` and takes two
-solver steps per clock cycle. The harness resets the unit in the first cycle
-only, and registers without reset (the FIFO storage) start at any value.
-Yosys-slang takes neither ``$anyconst`` nor ``(* anyconst *)``, so a value
-chosen once (the tracked carrier and sequence number, the sink mode) is an
-input captured in the first cycle and held.
+``pzl_ctx_commit`` has no clock gate, so its harness runs with one solver
+step per cycle and takes its inputs directly. The other harnesses contain
+the latch-based gates of the shadow registers and of the FIFO tiles, so they
+run with ``multiclock on`` at two solver steps per clock cycle, and every
+input is registered in the harness so that it changes only at a rising
+clock edge. Every harness resets the unit in the first cycle only, and
+registers without reset (the FIFO storage) start at any value. Yosys-slang
+takes neither ``$anyconst`` nor ``(* anyconst *)``, so a value chosen once
+(the tracked carrier and sequence number, the sink mode) is an input
+captured in the first cycle and held.
 
-Environment
-~~~~~~~~~~~
+Commit rules
+~~~~~~~~~~~~
 
-The tokens and reports of the other units are free inputs, constrained only
-as listed. A constraint that the specification does not state is marked as
-a restriction of the proof.
+The commit harness keeps, per carrier, a model of the rules of
+:doc:`interface` (configuration and commit) and of the ``pzl_ctx`` section
+of :doc:`datapath`: the pending bit, the cycles since the commit write
+(``t``), whether the commit has been applied directly, the cycles left of
+the ``2N``-cycle row load that follows a direct apply, the enable and drain
+timer that decide *idle*, and the set of apply reports. *Empty* is counted
+from ``ing_idle``. A direct apply is expected in the first cycle ``u`` at or
+after ``t + 2`` in which the pending commit's carrier is idle or the
+pipeline is empty, and the commit then stays pending to ``u + 2N`` and reads
+0 from ``u + 1 + 2N``. A marked commit clears in the cycle after its report
+set is complete, and a disable is pending until the carrier has drained and
+is applied directly.
+
+The inputs of ``pzl_ctx_commit`` are free, with two constraints:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Constraint
+   * - Apply reports of the six units and of the FIFO write
+     - Only for a carrier that is not idle, and only while the pipeline is
+       not empty, as the definitions of idle and empty in :doc:`interface`
+       imply
+   * - Enable bit of the carrier's ``CFG`` shadow
+     - Unchanged in a cycle that follows a cycle with the carrier's commit
+       pending. This is the shadow lock, proved on ``pzl_ctx_apb`` by
+       ``pzl_formal_shadow_lock``
+   * - ``COMMIT`` write strobe and data, ``ing_idle``
+     - Free in every cycle, which includes every sequence the APB block can
+       produce
+
+The properties compare the unit's outputs with the model in every cycle.
+Three further assertions equate the unit's per-carrier registers
+(``pending_q``, ``load_q``, ``report_q``, ``enabled_q``, ``drain_q`` and
+``idle_run_q``) with the model and bound the model's own counters. They are
+proved like the others and make the properties inductive. They name
+registers inside ``pzl_ctx_commit``, so a rename there must be followed in
+the harness.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``pzl_formal_direct_apply``
+     - ``ctx_direct_apply`` of every carrier is high exactly in the cycle
+       ``u`` of the model. For a carrier idle when the commit is written
+       this is ``t + 2``, for a draining carrier ``DRAIN`` cycles after the
+       acceptance of its disabling sample
+   * - ``pzl_formal_pending``
+     - ``ctx_pending`` (the ``COMMIT`` readback) equals the model in every
+       cycle: set in ``t + 1`` unless already set, 0 from ``u + 1 + 2N``
+       after a direct apply, and 0 in the cycle after the report set of a
+       marked commit is complete
+   * - ``pzl_formal_mark_pending``
+     - ``ctx_mark_pending`` is high exactly while the commit is pending and
+       neither applied directly nor in its row load
+   * - ``pzl_formal_shadow_lock``
+     - No shadow field of a carrier (``CFG`` to ``RING`` and the derived
+       16-APSK values) changes at a clock edge before which the carrier's
+       commit was pending
+   * - ``pzl_formal_commit_state``, ``pzl_formal_model_state``,
+       ``pzl_formal_idle_state``
+     - Strengthening invariants of the commit proof, as above
+
+FIFO and beats
+~~~~~~~~~~~~~~
+
+The tokens and reports of the other units are free inputs of ``pzl_ctx``,
+constrained only as listed. A constraint that the specification does not
+state is marked as a restriction of the proof.
 
 .. list-table::
    :header-rows: 1
@@ -1386,11 +1464,6 @@ a restriction of the proof.
        next cycle, so it needs the two cycles
    * - ``*_applied_*``, ``ing_gap_*``
      - Carrier 0 or 1
-   * - Tokens and reports in the pending tasks
-     - Only for a carrier that is not idle, and only while the pipeline is
-       not empty. Idle and empty are followed from ``ctx_direct_apply``,
-       ``ing_applied_valid`` and ``ing_idle`` by the rules of the
-       ``pzl_ctx`` section of :doc:`datapath`
    * - ``ing_idle``, ``m_axis_tready``
      - Free. ``m_axis_tready`` is held high when the sink mode chosen in the
        first cycle is "no backpressure"
@@ -1411,74 +1484,45 @@ on the netlist first (run ``cone``): the input cone of ``m_axis_tdata`` and
 the ``dmp_*`` token without ``dmp_apply``. The FIFO tasks can therefore keep
 the bus idle (``fifo``, ``content``) or limit it to ``DROPS`` reads
 (``drop_count``) without losing a case, and the check fails if the storage
-rework adds such a path. The ``pending_drain`` task limits the bus to
-``CFG`` and ``COMMIT`` writes of the live carriers.
+rework adds such a path.
 
-Properties
-~~~~~~~~~~
-
-Each property has the same name in the harness and in
-``pzl_formal_props.sv``. A beat is a cycle with ``m_axis_tvalid`` and
-``m_axis_tready`` high. Per carrier the model counts the tokens written
-(``dmp_valid``), the sequence number expected next at the sink and the
-symbols skipped at the sink.
+A beat is a cycle with ``m_axis_tvalid`` and ``m_axis_tready`` high. Per
+carrier the model counts the tokens written (``dmp_valid``), the sequence
+number expected next at the sink and the symbols skipped at the sink.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 14 58
+   :widths: 30 70
 
    * - Property
-     - Run
      - Statement
    * - ``pzl_formal_sequence``
-     - ``ctx-fifo``
      - A beat's ``SEQ`` lies between the expected number and the last
        number written, so it is never a repeat, never out of order and never
        a symbol that was not written
    * - ``pzl_formal_fifo_read``
-     - ``ctx-fifo``
      - While ``m_axis_tvalid`` is high, stalled or not, the beat is of a
        live carrier and its ``SEQ`` lies among the symbols written and not
        yet delivered. A read of an empty FIFO would present a stale or
        uninitialized word and fail here
    * - ``pzl_formal_drop_flag``
-     - ``ctx-fifo``
      - ``DROP`` is set exactly when the beat's ``SEQ`` skips the expected
        number
    * - ``pzl_formal_no_drop``
-     - ``ctx-fifo``
      - Without backpressure no beat carries ``DROP``
    * - ``pzl_formal_content``
-     - ``ctx-content``
      - The beat with the tracked carrier and ``SEQ`` carries bits
        ``[31:0]`` of exactly the token that took that number
    * - ``pzl_formal_drop_count``
-     - ``ctx-drop_count``
      - A ``DROPS`` read returns at least the symbols skipped at the sink and
        at most that plus the symbols written and not yet delivered, so no
        symbol is lost without being counted
-   * - ``pzl_formal_pending_idle``
-     - ``ctx-pending``
-     - A commit written in ``t`` to a carrier idle in ``t + 1`` reads 0 in
-       ``COMMIT`` (``ctx_pending``) from ``t + 3``
-   * - ``pzl_formal_pending_marked``
-     - ``ctx-pending``
-     - Pending of an enabling commit clears in the cycle after its report
-       set, including the FIFO write of the ``dmp_apply`` symbol, is
-       complete
-   * - ``pzl_formal_pending_disable``
-     - ``ctx-pending_drain``
-     - A disable is pending no later than ``DRAIN - 1`` cycles after the
-       ingress report of its last sample, which is one cycle after the
-       direct apply at idle
    * - ``pzl_formal_iso_beats``
-     - ``iso-beats``
      - The two copies receive the same tokens of the shared carrier and
        independent tokens of the other carrier, with independent sinks. The
        beats of the shared carrier with the tracked ``SEQ`` are equal in
        every bit, ``DROP`` included when neither sink applies backpressure
    * - ``pzl_formal_iso_config``
-     - ``iso-config``
      - The two copies see the same APB accesses, except that the other
        carrier's registers are written with independent offsets and data and
        its ``COMMIT`` bit is independent, and independent reports, gaps and
@@ -1493,17 +1537,88 @@ the other carrier holds the slot counter for every carrier. The two
 isolation properties have no concurrent form, since one simulation has one
 copy.
 
-The concurrent forms follow the same model over all ``N`` carriers. The
-drop count form stops comparing a carrier after its counter is written or
-saturates, and the content form follows one symbol per carrier at a time
-from its write to its beat.
+Results
+~~~~~~~
 
-Depths
-~~~~~~
+A depth is given in clock cycles, reset cycle included. Times are
+wall-clock seconds of one run during a ``make formal`` with two runs in
+parallel on the shared machine, and vary with its load.
 
-Every task other than ``cone`` is a bounded proof from reset with
-``abc bmc3``, and each cover task must reach all its covers with smtbmc and
-yices. A depth is given in clock cycles, reset cycle included.
+.. list-table::
+   :header-rows: 1
+   :widths: 26 28 16 12 18
+
+   * - Run
+     - Properties
+     - Proof
+     - Engine
+     - Time
+   * - ``commit-commit``
+     - ``direct_apply``, ``pending``, ``mark_pending`` and the three
+       invariants, carriers 0 to 7
+     - Unbounded, k-induction over 2 cycles
+     - smtbmc yices
+     - 6 s
+   * - ``commit-shadow``
+     - ``shadow_lock``, carriers 0 to 7
+     - Unbounded, k-induction over 3 cycles
+     - smtbmc yices
+     - 136 s
+   * - ``ctx-fifo``
+     - ``sequence``, ``fifo_read``, ``drop_flag``, ``no_drop``
+     - Bounded, 11 cycles
+     - abc bmc3
+     - 80 s
+   * - ``ctx-content``
+     - ``content``
+     - Bounded, 12 cycles
+     - abc bmc3
+     - 92 s
+   * - ``ctx-drop_count``
+     - ``drop_count``
+     - Bounded, 12 cycles
+     - abc bmc3
+     - 96 s
+   * - ``iso-beats``
+     - ``iso_beats``
+     - Bounded, 8 cycles
+     - abc bmc3
+     - 84 s
+   * - ``iso-config``
+     - ``iso_config``
+     - Bounded, 12 cycles
+     - abc bmc3
+     - 120 s
+   * - ``commit-commit_cover``, ``commit-commit_drain_cover``,
+       ``commit-shadow_cover``, ``ctx-fifo_cover``, ``iso-cover``
+     - The covers listed below
+     - Cover
+     - smtbmc yices
+     - 12, 127, 12, 64 and 38 s
+
+The commit proofs hold in every reachable state, so they need no depth
+argument. They close at two and three cycles because the invariants tie
+every register of the unit to the model. Before the invariants were written,
+abc pdr ran for about a minute on each of the two runs without converging.
+
+The bounded depths reach the following. Up to ten tokens after reset, beats
+of both carriers, the output queue filling under backpressure and reads of
+words written a few cycles earlier. They do not reach a full FIFO (20
+symbols of one carrier), a drop or a pointer wrap, which need 22 and more
+cycles. ``ctx-fifo`` stops one cycle short of the others because its four
+properties together took over five minutes at 12 cycles. Each of these runs
+slowed down sharply from about 11 cycles on with abc bmc3 and with smtbmc
+(yices, bitwuzla and boolector), and abc pdr run for several minutes did
+not converge. ``iso-beats`` covers the first beats of the shared carrier
+with tokens of the other carrier around them, since two copies reach only 8
+cycles in the time budget. ``iso-config`` allows up to five APB accesses per
+copy, enough to write ``CFG``, commit and apply the shared carrier while the
+other carrier is written and committed differently.
+
+Each run that proves has a cover run, which must reach every cover
+statement with smtbmc and yices, so that the constraints are shown not to
+exclude the cases of interest. The witnesses of the commit covers use
+carrier 0 alone.
 
 .. list-table::
    :header-rows: 1
@@ -1511,93 +1626,60 @@ yices. A depth is given in clock cycles, reset cycle included.
 
    * - Run
      - Depth
-     - What the depth covers
-   * - ``ctx-fifo``
-     - 11
-     - As below, one cycle shorter, because the four properties together
-       took over five minutes at 12 cycles
-   * - ``ctx-content``, ``ctx-drop_count``
-     - 12
-     - Up to ten tokens after reset, beats of both carriers, the output
-       queue filling under backpressure and reads of words written a few
-       cycles earlier. It does not reach a full FIFO (20 symbols of one
-       carrier), a drop or a pointer wrap, which need 22 and more cycles.
-       Each of these runs slowed down sharply from about 11 cycles on with
-       abc bmc3 and with smtbmc (yices, bitwuzla and boolector), and abc pdr
-       run for several minutes did not converge
-   * - ``iso-beats``
-     - 8
-     - The first beats of the shared carrier with tokens of the other
-       carrier around them. Two copies reach only 8 cycles in the time
-       budget
+     - Covers
+   * - ``commit-commit_cover``
+     - 40
+     - A direct apply of an idle carrier, a marked clear and the last cycle
+       of a row load
+   * - ``commit-commit_drain_cover``
+     - 212, checked from cycle 211
+     - A direct apply of an enabled carrier because the pipeline is empty,
+       and a direct apply of a carrier that has drained after a disable.
+       Each needs 192 cycles of drain or of an idle input, and the earliest
+       drained apply is in cycle 211, so the solver looks for both only
+       in that cycle
+   * - ``commit-shadow_cover``
+     - 6
+     - A shadow write of a carrier that is not pending, and a ``CFG``
+       write of a pending carrier
    * - ``ctx-fifo_cover``
      - 12
-     - A beat of each carrier, the tracked beat and a stalled beat are
-       reachable, so the FIFO runs are not vacuous
+     - A beat of each carrier, the tracked beat and a stalled beat
    * - ``iso-cover``
      - 8
-     - The tracked beat is reached in both copies, and a beat of the other
-       carrier meets the shared carrier's beat in the second copy
-   * - ``ctx-pending``
-     - 60
-     - The earliest commit completes in cycle 3 and is checked in cycle 6.
-       Sixty cycles allow several commit, report and direct-apply rounds
-       for both carriers
-   * - ``ctx-pending_drain``
-     - 206
-     - The earliest disable report is in cycle 12 (enable written and
-       applied, then the disable written), and its bound ends in cycle 203
-   * - ``iso-config``
-     - 12
-     - Up to five APB accesses per copy, enough to write ``CFG``, commit and
-       apply the shared carrier while the other carrier is written and
-       committed differently
-
-``ctx-pending`` and ``ctx-pending_drain`` are not part of ``make formal``.
-Since the storage change gates the shadow registers field by field, each
-bounded step of these two runs takes tens of seconds, and neither reaches
-its depth within the 420-second task limit (``ctx-pending`` had passed 72 of
-its 120 steps after 160 seconds). They run with ``make formal-commit``,
-which has no result on the current RTL yet. The commit bound is asserted in
-every simulation by ``a_pending_bound`` and by the concurrent forms in
-``pzl_formal_props``.
+     - The tracked beat in both copies, and a beat of the other carrier
+       next to the shared carrier's beat in the second copy
 
 In a cover run the solver does not check assertions, so ``make formal``
-counts only the cover properties (named ``pzl_formal_cover_*``) of
-``ctx-fifo_cover`` and ``iso-cover``. The same-row assertion of the tile
-models is checked in every bounded run.
-
-The draining row of the commit bounds (``t + 2 + DRAIN``) cannot be reached
-at the unit, because a further commit of a carrier is ignored while its
-disable is pending and the disable clears only once the carrier is idle. The
-drain length is therefore checked from the disable report by
-``pzl_formal_pending_disable``, and the marked rows, whose cycle bounds
-depend on the ingress and the interpolator, are checked from their report
-sets by ``pzl_formal_pending_marked``.
+counts only the cover properties (named ``pzl_formal_cover_*``) of the cover
+runs. The same-row assertion of the tile models is checked in every bounded
+run.
 
 Running
 ~~~~~~~
 
 ``make formal`` removes ``build/formal``, runs the tasks with
 ``FORMAL_JOBS`` (2) in parallel and prints one line per property with its
-result and scope, for example ``formal: ctx-fifo pzl_formal_sequence PASS,
-bounded, 11 cycles from reset``. It fails when any run fails, ends in an
-error or a time-out (420 s per task), or leaves a property without a result.
-Each run's log and counterexample are in ``build/formal/<run>``. One
-``make formal`` took 8 minutes of wall-clock time and 6 minutes of CPU time
-with ``FORMAL_JOBS`` = 2 on a shared, heavily loaded machine.
+result and scope, for example ``formal: commit-commit pzl_formal_pending
+PASS, unbounded, k-induction over 2 cycles``. It fails when any run fails,
+ends in an error or a time-out (420 s per task), or leaves a property
+without a result. An induction that does not close is reported by
+SymbiYosys as ``UNKNOWN`` and fails too. Each run's log and counterexample
+are in ``build/formal/<run>``. One ``make formal`` took 7.6 minutes (455 s) of wall-clock
+time with ``FORMAL_JOBS`` = 2 on the shared machine.
 
 Planted faults
 ~~~~~~~~~~~~~~
 
-Each property was shown once to catch a fault, on a copy of ``dv/formal``
-under ``build/fault`` that is never committed. Because the harnesses use
-only unit ports, the faults are planted at those ports, between the unit
-and the harness, and the RTL is not changed. Every run below ended in
-``FAIL`` with a counterexample for the named property, except
-``pending_drain``: abc bmc3 reported the failure in step 407, exactly one
-cycle after the bound, but the replay of its 408-step counterexample did not
-finish within the 420 s limit, so the run ended in ``TIMEOUT``.
+Each property was shown once to catch a fault, on a copy of the tree under
+``build/fault`` that is never committed. The faults of the commit proofs are
+one-line changes to a copy of the RTL. Every commit fault also left the
+k-induction of ``commit-commit`` without a proof (``UNKNOWN``). To name the
+property that a fault breaks, each was run again as a bounded check from
+reset with abc bmc3 to 230 cycles, without the three invariants
+(``SPEC_ONLY``), and the first failure is listed. The faults of the
+``pzl_ctx`` proofs are planted at its ports, between the unit and the
+harness, and their runs use two solver steps per clock cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1605,50 +1687,81 @@ finish within the 420 s limit, so the run ended in ``TIMEOUT``.
 
    * - Property
      - Fault
-     - Solver step of the failure (two per cycle)
+     - First failure
+   * - ``pzl_formal_pending``
+     - ``LOAD_LAG`` one cycle short, so pending clears in ``u + 2N``
+     - Cycle 19
+   * - ``pzl_formal_direct_apply``, ``pzl_formal_mark_pending``
+     - ``DRAIN_START`` one cycle long, so a drained carrier applies late
+     - Cycle 211, with carrier 0 alone as in the cover runs
+   * - ``pzl_formal_direct_apply``
+     - ``!ctx_direct_apply[c]`` removed from the direct-apply condition, so
+       a commit applies twice
+     - Cycle 4
+   * - ``pzl_formal_mark_pending``
+     - ``!ctx_direct_apply[c]`` removed from ``ctx_mark_pending``
+     - Cycle 3
+   * - ``pzl_formal_mark_pending``, ``pzl_formal_pending``
+     - ``!pending_q`` removed from ``commit_set``, so a 1 written in the
+       cycle of the clear starts a new commit
+     - Cycle 20
+   * - ``pzl_formal_shadow_lock``
+     - ``STEP`` left out of the shadow lock
+     - Solver step 3, found by the k-induction base case
    * - ``pzl_formal_sequence``
      - ``SEQ`` of carrier 0 one lower when it is 2, so a number repeats
-     - 13
+     - Solver step 13
    * - ``pzl_formal_fifo_read``
      - A beat made of free data whenever ``m_axis_tvalid`` is low, as an
        empty FIFO would present
-     - 1
+     - Solver step 1
    * - ``pzl_formal_drop_flag``, ``pzl_formal_no_drop``
      - ``DROP`` inverted on beats with ``SEQ`` = 1
-     - 11
+     - Solver step 11
    * - ``pzl_formal_content``
      - Bit 0 inverted on the beat of carrier 1 with ``SEQ`` = 1
-     - 11
+     - Solver step 11
    * - ``pzl_formal_drop_count``
      - Bit 15 of the read data inverted
-     - 5
-   * - ``pzl_formal_pending_idle``, ``pzl_formal_pending_marked``
-     - Pending seen one cycle longer than the unit drives it, the second
-       with the first assertion removed
-     - 11 and 21
-   * - ``pzl_formal_pending_disable``
-     - The same delay in the ``pending_drain`` run, with the two
-       assertions above removed
-     - 407
+     - Solver step 5
    * - ``pzl_formal_iso_beats``
      - Bit 0 of the second copy's shared-carrier beat inverted after a
        token of the other carrier
-     - 9
+     - Solver step 9
    * - ``pzl_formal_iso_config``
      - Bit 0 of the second copy's shared ``CFG`` inverted while the other
        carrier is pending
-     - 7
+     - Solver step 7
    * - ``cone``
      - ``dmp_llr`` left out of the permitted inputs
-     - netlist check fails
+     - Netlist check fails
 
-The concurrent forms were shown the same way once, on a copy of the tree in
-which ``pzl_formal_props`` sees the beat, the read data or ``ctx_pending``
-through a fault chosen by a plusarg, on the small build. Every form failed:
-``pzl_formal_sequence``, ``fifo_read``, ``drop_flag`` and ``drop_count`` in
-``backpressure`` or ``random_qpsk``, ``no_drop`` and ``content`` in
-``random_qpsk``, ``pending_idle`` in ``commit_disabled``, ``pending_marked``
-in ``reconfig`` and ``pending_disable`` in ``disable_reenable``.
+The concurrent forms of the FIFO and beat properties were shown the same
+way once, on a copy of the tree in which ``pzl_formal_props`` sees the beat
+or the read data through a fault chosen by a plusarg, on the small build.
+Every form failed: ``pzl_formal_sequence``, ``fifo_read``, ``drop_flag``
+and ``drop_count`` in ``backpressure`` or ``random_qpsk``, ``no_drop`` and
+``content`` in ``random_qpsk``. The commit forms (``pzl_formal_direct_apply``,
+``pending``, ``mark_pending`` and ``shadow_lock``) have not yet been shown
+against a planted fault in simulation.
+
+Concurrent forms
+~~~~~~~~~~~~~~~~
+
+Each property has the same name in the harness and in
+``pzl_formal_props.sv``, which is bound to ``pzl_ctx`` in both builds and
+keeps the same model over all ``N`` carriers. The commit forms take ``2N``
+from the build, so they check the large build with its own row load. The
+drop count form stops comparing a carrier after its counter is written or
+saturates, and the content form follows one symbol per carrier at a time
+from its write to its beat. The commit forms take their apply reports from
+the ports of ``pzl_ctx`` and derive the FIFO report from the ``dmp_apply``
+token, as the unit does. On the small build they ran without a failure in
+``commit_disabled``, ``disable_reenable``, ``reconfig``, ``pending_write``,
+``resync_idle``, ``shadow_set``, ``backpressure`` and ``random_qpsk``. Two
+of these tests, ``commit_disabled`` and ``disable_reenable``, still fail on
+their own checks, which expect ``COMMIT`` to read 0 within a few cycles of a
+direct apply. The large build has not been run with the commit forms.
 
 Limits
 ~~~~~~
@@ -1658,14 +1771,23 @@ forms and the tests named:
 
 * A full FIFO, a drop, a drop flag on a delivered beat, a non-zero
   ``DROPS`` and a pointer or sequence wrap are beyond the FIFO depths
-  (``tb-backpressure``, ``tb-seq_wrap``).
+  (``tb-backpressure``, ``tb-seq_wrap``). The FIFO depth (16) and the
+  sequence width (16 bits) are fixed constants of ``pzl_defs.vh``, so there
+  is no reduced-depth build to prove, and an inductive proof would need
+  invariants over the contents of the FIFO tile.
 * Isolation is proved for ``pzl_ctx`` only, and for its beats to 8 cycles.
   The units in front of it are covered by ``tb-isolation`` and the unit
-  tests.
+  tests, and no datapath block is abstracted for a proof of the chain.
+* The read-modify-write spacing of the units' context arrays is asserted in
+  simulation only, by the spacing assertions of the unit checkers. The FIFO
+  proofs assume the spacing of the egress write word (no two symbols of one
+  carrier in consecutive cycles) instead of proving it.
+* The commit proofs take the apply reports as free inputs, so the cycle in
+  which a marked commit clears is proved from its report set, not from the
+  sample counts of the ingress and the interpolator. Those cycle bounds are
+  checked in simulation by ``a_pending_bound`` of ``pzl_ctx_checker``.
 * ``RING`` writes, ``DROPS`` clears and non-zero readback inputs are not
-  part of any proof.
-* The marked commit bounds in cycles are checked only in simulation, by
-  ``a_pending_bound`` of ``pzl_ctx_checker``. The proofs check their report
-  rule.
+  part of any ``pzl_ctx`` proof. ``pzl_formal_shadow_lock`` does cover
+  ``RING`` writes.
 * A run whose counterexample replay exceeds 420 s ends in ``TIMEOUT``
   instead of ``FAIL``. ``make formal`` fails in both cases.

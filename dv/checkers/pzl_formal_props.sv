@@ -125,7 +125,7 @@ module pzl_formal_props #(
     logic                 pending;
     logic                 applied;
     logic [          1:0] age;
-    logic [          5:0] load;
+    logic [          6:0] load;
     logic                 last_pending;
     logic [ SHADOW_W-1:0] last_shadow;
 
@@ -136,7 +136,7 @@ module pzl_formal_props #(
     wire                  expect_direct = pending && age == 2'd2 && !applied && (idle || pipeline_empty);
     wire                  expect_mark = pending && !applied && !expect_direct;
     wire                  marked_done = expect_mark && shadow_enable && report_set == 7'h7F;
-    wire                  pending_clear = load == 6'd1 || marked_done;
+    wire                  pending_clear = load == 7'd1 || marked_done;
     wire [ SHADOW_W-1:0]  shadow = {
       ctx_shadow_cfg[32*c+:32], ctx_shadow_step[32*c+:32], ctx_shadow_tloop[32*c+:32], ctx_shadow_tpull[24*c+:24],
       ctx_shadow_cloop[32*c+:32], ctx_shadow_cacq[32*c+:32], ctx_shadow_ring[11*c+:11], ctx_shadow_apsk[48*c+:48]
@@ -187,8 +187,8 @@ module pzl_formal_props #(
           if (age != 2'd2) age <= age + 1'b1;
           if (expect_direct) begin
             applied <= 1'b1;
-            load    <= 6'(LOAD_CYCLES);
-          end else if (load != 6'd0) begin
+            load    <= 7'(LOAD_CYCLES);
+          end else if (load != 7'd0) begin
             load <= load - 1'b1;
           end
           if (pending_clear) begin

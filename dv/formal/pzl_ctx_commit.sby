@@ -13,8 +13,8 @@ shadow_cover: multiclock on
 commit: depth 2
 shadow: depth 6
 commit_cover: depth 40
-commit_drain_cover: depth 216
-commit_drain_cover: skip 195
+commit_drain_cover: depth 212
+commit_drain_cover: skip 211
 shadow_cover: depth 12
 timeout 420
 

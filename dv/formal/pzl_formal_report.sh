@@ -26,7 +26,7 @@ for run in "$@"; do
   properties=$($sby --status "$dir/$run" 2>/dev/null | sed 's/^[^.]*\.//; s/\\//g')
   # a cover run does not check assertions, so only its cover properties count
   if [ "$mode" = cover ]; then
-    properties=$(echo "$properties" | grep '^pzl_formal_cover_')
+    properties=$(echo "$properties" | grep -E '(^|\.)pzl_formal_cover_')
   fi
   if [ -z "$properties" ]; then
     echo "formal: $run $status, no property result"
