@@ -315,3 +315,67 @@ bind pzl_ctx pzl_formal_props #(
     .ctx_mark_pending (ctx_mark_pending),
     .ctx_direct_apply (ctx_direct_apply)
 );
+
+module pzl_formal_ingress_props #(
+    parameter NUM_CARRIERS = 32
+) (
+    input wire                            clk,
+    input wire                            rst_n,
+    input wire                            process,
+    input wire [$clog2(NUM_CARRIERS)-1:0] process_slot,
+    input wire                            count_read,
+    input wire [$clog2(NUM_CARRIERS)-1:0] count_read_slot,
+    input wire                            count_write,
+    input wire [$clog2(NUM_CARRIERS)-1:0] count_write_slot,
+    input wire                            carrier_on_s1,
+    input wire                            token_s1,
+    input wire [$clog2(NUM_CARRIERS)-1:0] slot_s1
+);
+
+  localparam SLOT_W = $clog2(NUM_CARRIERS);
+  localparam [6:0] SINCE_MAX = 7'h7F;
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
+    logic [6:0] since;
+    logic       owed;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        since <= SINCE_MAX;
+        owed  <= 1'b0;
+      end else begin
+        if (process && process_slot == SLOT_W'(c)) since <= 7'd1;
+        else if (since != SINCE_MAX) since <= since + 1'b1;
+
+        if (count_read && count_read_slot == SLOT_W'(c)) owed <= 1'b1;
+        else if (count_write && count_write_slot == SLOT_W'(c)) owed <= 1'b0;
+        else if (carrier_on_s1 && !token_s1 && slot_s1 == SLOT_W'(c)) owed <= 1'b0;
+      end
+    end
+
+    pzl_formal_ing_slot_spacing :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        process && process_slot == SLOT_W'(c) |-> since >= 7'(NUM_CARRIERS));
+
+    pzl_formal_ing_count_rmw :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        count_read && count_read_slot == SLOT_W'(c) |-> !owed);
+  end
+
+endmodule
+
+bind pzl_ingress pzl_formal_ingress_props #(
+    .NUM_CARRIERS(NUM_CARRIERS)
+) u_pzl_formal_ingress_props (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .process         (ing_process_s0),
+    .process_slot    (ing_slot_s0),
+    .count_read      (u_count.rd_en),
+    .count_read_slot (u_count.rd_addr),
+    .count_write     (u_count.wr_en),
+    .count_write_slot(u_count.wr_addr),
+    .carrier_on_s1   (ing_carrier_on_s1),
+    .token_s1        (ing_token_s1),
+    .slot_s1         (ing_slot_s1)
+);
