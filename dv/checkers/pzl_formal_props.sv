@@ -323,6 +323,8 @@ module pzl_formal_ingress_props #(
     input wire                            rst_n,
     input wire                            process,
     input wire [$clog2(NUM_CARRIERS)-1:0] process_slot,
+    input wire                            token,
+    input wire [$clog2(NUM_CARRIERS)-1:0] token_slot,
     input wire                            count_read,
     input wire [$clog2(NUM_CARRIERS)-1:0] count_read_slot,
     input wire                            count_write,
@@ -337,15 +339,20 @@ module pzl_formal_ingress_props #(
 
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
     logic [6:0] since;
+    logic [6:0] since_token;
     logic       owed;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        since <= SINCE_MAX;
-        owed  <= 1'b0;
+        since       <= SINCE_MAX;
+        since_token <= SINCE_MAX;
+        owed        <= 1'b0;
       end else begin
         if (process && process_slot == SLOT_W'(c)) since <= 7'd1;
         else if (since != SINCE_MAX) since <= since + 1'b1;
+
+        if (token && token_slot == SLOT_W'(c)) since_token <= 7'd1;
+        else if (since_token != SINCE_MAX) since_token <= since_token + 1'b1;
 
         if (count_read && count_read_slot == SLOT_W'(c)) owed <= 1'b1;
         else if (count_write && count_write_slot == SLOT_W'(c)) owed <= 1'b0;
@@ -356,6 +363,10 @@ module pzl_formal_ingress_props #(
     pzl_formal_ing_slot_spacing :
     assert property (@(posedge clk) disable iff (!rst_n)
         process && process_slot == SLOT_W'(c) |-> since >= 7'(NUM_CARRIERS));
+
+    pzl_formal_ing_token_spacing :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        token && token_slot == SLOT_W'(c) |-> since_token >= 7'(NUM_CARRIERS));
 
     pzl_formal_ing_count_rmw :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -371,6 +382,8 @@ bind pzl_ingress pzl_formal_ingress_props #(
     .rst_n           (rst_n),
     .process         (ing_process_s0),
     .process_slot    (ing_slot_s0),
+    .token           (ing_valid),
+    .token_slot      (ing_slot),
     .count_read      (u_count.rd_en),
     .count_read_slot (u_count.rd_addr),
     .count_write     (u_count.wr_en),

@@ -100,18 +100,41 @@ module pzl_formal_ingress (
   wire              aligned = u_ingress.ing_aligned_q;
   wire [SLOT_W-1:0] counter = u_ingress.ing_counter_q;
   wire [SLOT_W-1:0] stop_count = u_ingress.ing_stop_count_q;
+  wire              token = u_ingress.ing_valid;
+  wire [SLOT_W-1:0] token_slot = u_ingress.ing_slot;
+
+  // a processed slot and its token in each stage up to the output
+  wire [4:1]        stage_valid = {
+    u_ingress.ing_token_s4, u_ingress.ing_token_s3, u_ingress.ing_token_s2, u_ingress.ing_process_s1
+  };
+  wire [SLOT_W-1:0] stage_slot   [1:4];
+
+  assign stage_slot[1] = u_ingress.ing_slot_s1;
+  assign stage_slot[2] = u_ingress.ing_slot_s2;
+  assign stage_slot[3] = u_ingress.ing_slot_s3;
+  assign stage_slot[4] = u_ingress.ing_slot_s4;
 
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
     reg [4:0] since = SINCE_MAX;
+    reg [4:0] since_token = SINCE_MAX;
     reg       owed = 1'b0;
 
     wire [SLOT_W-1:0] distance = counter - 1'b1 - SLOT_W'(c);
+    wire [       4:1] stage_since;
+
+    // a slot in stage j was processed j cycles ago
+    for (genvar stage = 1; stage <= 4; stage++) begin : g_stage
+      assign stage_since[stage] = stage_valid[stage] && stage_slot[stage] == SLOT_W'(c) && since != 5'(stage);
+    end
 
     // a read leaves the row owing its write-back, unless a marked disable drops the token
     always @(posedge clk) begin
       if (checking) begin
         if (process && process_slot == SLOT_W'(c)) since <= 5'd1;
         else if (since != SINCE_MAX) since <= since + 1'b1;
+
+        if (token && token_slot == SLOT_W'(c)) since_token <= 5'd1;
+        else if (since_token != SINCE_MAX) since_token <= since_token + 1'b1;
 
         if (count_read && count_read_slot == SLOT_W'(c)) owed <= 1'b1;
         else if (count_write && count_write_slot == SLOT_W'(c)) owed <= 1'b0;
@@ -123,12 +146,15 @@ module pzl_formal_ingress (
       if (checking) begin
         if (process && process_slot == SLOT_W'(c)) pzl_formal_ing_slot_spacing: assert (since >= 5'(NUM_CARRIERS));
         if (count_read && count_read_slot == SLOT_W'(c)) pzl_formal_ing_count_rmw: assert (!owed);
+        if (token && token_slot == SLOT_W'(c)) pzl_formal_ing_token_spacing: assert (since_token >= 5'(NUM_CARRIERS));
 
 `ifndef SPEC_ONLY
         // strengthening invariants from the slot counter and the resync stop
         pzl_formal_ing_since_state: assert (aligned ? since >= 5'(distance) + 5'd1
                                                     : since >= 5'(NUM_CARRIERS + 1) - 5'(stop_count));
         pzl_formal_ing_owed_state: assert (!owed || since <= 5'd2);
+        pzl_formal_ing_token_state: assert (6'(since_token) + 6'd4 >= 6'(since));
+        pzl_formal_ing_stage_state: assert (stage_since == '0);
 `endif
       end
     end
@@ -139,6 +165,7 @@ module pzl_formal_ingress (
     if (checking) begin
       pzl_formal_cover_ing_realign: cover (process && !aligned && g_carrier[0].since < SINCE_MAX);
       pzl_formal_cover_ing_rmw: cover (count_read && g_carrier[1].since == 5'(NUM_CARRIERS));
+      pzl_formal_cover_ing_token: cover (token && token_slot == 3'd2 && g_carrier[2].since_token == 5'(NUM_CARRIERS));
     end
   end
 `endif

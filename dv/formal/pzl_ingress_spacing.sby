@@ -6,7 +6,7 @@ spacing_cover cover
 prove: mode prove
 cover: mode cover
 multiclock on
-spacing: depth 8
+spacing: depth 12
 spacing_cover: depth 40
 timeout 420
 
