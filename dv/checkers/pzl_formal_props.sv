@@ -392,3 +392,60 @@ bind pzl_ingress pzl_formal_ingress_props #(
     .token_s1        (ing_token_s1),
     .slot_s1         (ing_slot_s1)
 );
+
+module pzl_formal_mf_props #(
+    parameter NUM_CARRIERS = 32
+) (
+    input wire                            clk,
+    input wire                            rst_n,
+    input wire                            history_read,
+    input wire [$clog2(NUM_CARRIERS)-1:0] history_read_slot,
+    input wire                            history_write,
+    input wire [$clog2(NUM_CARRIERS)-1:0] history_write_slot,
+    input wire                            token,
+    input wire [$clog2(NUM_CARRIERS)-1:0] token_slot
+);
+
+  localparam SLOT_W = $clog2(NUM_CARRIERS);
+  localparam [6:0] SINCE_MAX = 7'h7F;
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
+    logic [6:0] since_token;
+    logic       owed;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        since_token <= SINCE_MAX;
+        owed        <= 1'b0;
+      end else begin
+        if (token && token_slot == SLOT_W'(c)) since_token <= 7'd1;
+        else if (since_token != SINCE_MAX) since_token <= since_token + 1'b1;
+
+        if (history_read && history_read_slot == SLOT_W'(c)) owed <= 1'b1;
+        else if (history_write && history_write_slot == SLOT_W'(c)) owed <= 1'b0;
+      end
+    end
+
+    pzl_formal_mf_history_rmw :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        history_read && history_read_slot == SLOT_W'(c) |-> !owed);
+
+    pzl_formal_mf_token_spacing :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        token && token_slot == SLOT_W'(c) |-> since_token >= 7'(NUM_CARRIERS));
+  end
+
+endmodule
+
+bind pzl_mf pzl_formal_mf_props #(
+    .NUM_CARRIERS(NUM_CARRIERS)
+) u_pzl_formal_mf_props (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .history_read      (u_history.rd_en),
+    .history_read_slot (u_history.rd_addr),
+    .history_write     (u_history.wr_en),
+    .history_write_slot(u_history.wr_addr),
+    .token             (mf_valid),
+    .token_slot        (mf_slot)
+);

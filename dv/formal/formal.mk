@@ -5,8 +5,8 @@ FORMAL_JOBS ?= 2
 FORMAL_CTX_TASKS := fifo content drop_count fifo_cover
 FORMAL_ISO_TASKS := beats config cover
 FORMAL_COMMIT_TASKS := commit_drain_cover shadow commit commit_cover shadow_cover
-FORMAL_ING_TASKS := spacing spacing_cover
-FORMAL_RUNS := cone $(addprefix commit-,$(FORMAL_COMMIT_TASKS)) $(addprefix ing-,$(FORMAL_ING_TASKS)) \
+FORMAL_SPACING_TASKS := ingress mf ingress_cover mf_cover
+FORMAL_RUNS := cone $(addprefix commit-,$(FORMAL_COMMIT_TASKS)) $(addprefix spacing-,$(FORMAL_SPACING_TASKS)) \
                $(addprefix ctx-,$(FORMAL_CTX_TASKS)) $(addprefix iso-,$(FORMAL_ISO_TASKS))
 
 # inputs allowed in the cone of the output beats of pzl_ctx
@@ -39,9 +39,9 @@ formal-commit-%:
 	@cd dv/formal && timeout 900 $(SBY) -f -d ../../$(FORMAL_DIR)/commit-$* pzl_ctx_commit.sby $* \
 	  > ../../$(FORMAL_DIR)/commit-$*.log 2>&1 || true
 
-formal-ing-%:
-	@cd dv/formal && timeout 900 $(SBY) -f -d ../../$(FORMAL_DIR)/ing-$* pzl_ingress_spacing.sby $* \
-	  > ../../$(FORMAL_DIR)/ing-$*.log 2>&1 || true
+formal-spacing-%:
+	@cd dv/formal && timeout 900 $(SBY) -f -d ../../$(FORMAL_DIR)/spacing-$* pzl_spacing.sby $* \
+	  > ../../$(FORMAL_DIR)/spacing-$*.log 2>&1 || true
 
 formal-ctx-%:
 	@cd dv/formal && timeout 900 $(SBY) -f -d ../../$(FORMAL_DIR)/ctx-$* pzl_ctx_seq.sby $* \
