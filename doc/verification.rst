@@ -1317,7 +1317,9 @@ Formal
 The formal proofs run with SymbiYosys on the small build (``N`` = 8) and
 are split by unit. The commit rules are proved without a bound on
 ``pzl_ctx_commit`` with all eight carriers live, and the shadow lock that
-these proofs rely on is proved on ``pzl_ctx_apb``. The FIFO, beat and
+these proofs rely on is proved on ``pzl_ctx_apb``. The slot spacing and the
+read-modify-write of the ingress and the matched filter are proved without
+a bound on ``pzl_ingress`` and ``pzl_mf``. The FIFO, beat and
 isolation properties are bounded proofs from reset on the whole of
 ``pzl_ctx``, with carriers 0 and 1 live and the other six held disabled: no
 token, report or gap names them and no ``COMMIT`` write sets their bits.
@@ -1342,6 +1344,9 @@ and the unit tests), not on a proof.
      - ``pzl_ctx_commit`` with the model of the commit rules
    * - ``dv/formal/pzl_formal_shadow.sv``
      - ``pzl_ctx_apb`` with free bus inputs and a free ``ctx_pending``
+   * - ``dv/formal/pzl_formal_ingress.sv``, ``pzl_formal_mf.sv``
+     - ``pzl_ingress`` and ``pzl_mf`` with free inputs and per-carrier
+       spacing counters
    * - ``dv/formal/pzl_formal_ctx.sv``
      - One ``pzl_ctx`` with the model of the FIFO and beat properties
    * - ``dv/formal/pzl_formal_iso.sv``
@@ -1352,14 +1357,14 @@ and the unit tests), not on a proof.
    * - ``dv/formal/pzl_formal_clock.v``
      - Clock that toggles on every solver step, read with ``read_verilog
        -formal`` because it uses ``$global_clock``
-   * - ``dv/formal/pzl_ctx_commit.sby``, ``pzl_ctx_seq.sby``,
-       ``pzl_ctx_iso.sby``
+   * - ``dv/formal/pzl_ctx_commit.sby``, ``pzl_spacing.sby``,
+       ``pzl_ctx_seq.sby``, ``pzl_ctx_iso.sby``
      - Tasks, depths and engines
    * - ``dv/formal/formal.mk``, ``pzl_formal_report.sh``
      - ``make formal`` and its summary
    * - ``dv/checkers/pzl_formal_props.sv``
      - The concurrent form of every single-copy property, bound to
-       ``pzl_ctx`` in every simulation
+       ``pzl_ctx``, ``pzl_ingress`` and ``pzl_mf`` in every simulation
 
 ``pzl_ctx_commit`` has no clock gate, so its harness runs with one solver
 step per cycle and takes its inputs directly. The other harnesses contain
@@ -1442,6 +1447,54 @@ the harness.
    * - ``pzl_formal_commit_state``, ``pzl_formal_model_state``,
        ``pzl_formal_idle_state``
      - Strengthening invariants of the commit proof, as above
+
+Read-modify-write spacing
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ingress processes one slot per cycle once aligned, so a carrier's
+samples are ``N`` cycles apart, and every per-carrier array that is read
+when a token enters a unit and written back a fixed number of stages later
+relies on that spacing. The spacing proofs follow it through the first two
+units. The ingress harness drives every input of ``pzl_ingress`` freely,
+including resync, alignment hold, marks and the configuration. The matched
+filter harness drives ``pzl_mf`` freely, except that two tokens of one
+carrier are assumed at least ``N`` cycles apart, which is what
+``pzl_formal_ing_token_spacing`` proves at the ingress output. Each harness
+counts, per carrier, the cycles since the last event of interest and marks a
+row as owing its write-back from its read to its write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``pzl_formal_ing_slot_spacing``
+     - The ingress processes a slot (``ing_process_s0``) at least ``N``
+       cycles after it last processed the same slot, across resync and
+       realignment
+   * - ``pzl_formal_ing_count_rmw``
+     - A read of the sample-count array never finds its row owing a
+       write-back. A token dropped by a marked disable releases the row, as
+       in ``a_count_rmw_spacing``
+   * - ``pzl_formal_ing_token_spacing``
+     - Two tokens of one carrier at the ingress output (``ing_valid``) are
+       at least ``N`` cycles apart
+   * - ``pzl_formal_mf_history_rmw``
+     - A read of the matched filter history never finds its row owing a
+       write-back
+   * - ``pzl_formal_mf_token_spacing``
+     - Two tokens of one carrier at the matched filter output
+       (``mf_valid``) are at least ``N`` cycles apart
+
+The strengthening invariants are named ``*_state``. In the ingress they
+bound the cycles since each slot was processed by the slot counter when
+aligned and by the resync stop count otherwise, and tie each pipeline stage
+to the age of its slot. In the matched filter they tie each of the 12
+stages to the age of its carrier's last token and keep two tokens of one
+carrier at least ``N`` stages apart, since the filter's latency exceeds
+``N``. The interpolator, detector, carrier loop, demapper and the egress
+write word are not covered by a spacing proof.
 
 FIFO and beats
 ~~~~~~~~~~~~~~
@@ -1558,48 +1611,62 @@ parallel on the shared machine, and vary with its load.
        invariants, carriers 0 to 7
      - Unbounded, k-induction over 2 cycles
      - smtbmc yices
-     - 6 s
+     - 7 s
    * - ``commit-shadow``
      - ``shadow_lock``, carriers 0 to 7
      - Unbounded, k-induction over 3 cycles
      - smtbmc yices
-     - 136 s
+     - 160 s
+   * - ``spacing-ingress``
+     - ``ing_slot_spacing``, ``ing_count_rmw``, ``ing_token_spacing`` and
+       their invariants, carriers 0 to 7
+     - Unbounded, k-induction over 6 cycles
+     - smtbmc yices
+     - 8 s
+   * - ``spacing-mf``
+     - ``mf_history_rmw``, ``mf_token_spacing`` and their invariants,
+       carriers 0 to 7
+     - Unbounded, k-induction over 6 cycles
+     - smtbmc yices
+     - 16 s
    * - ``ctx-fifo``
      - ``sequence``, ``fifo_read``, ``drop_flag``, ``no_drop``
      - Bounded, 11 cycles
      - abc bmc3
-     - 80 s
+     - 77 s
    * - ``ctx-content``
      - ``content``
      - Bounded, 12 cycles
      - abc bmc3
-     - 92 s
+     - 84 s
    * - ``ctx-drop_count``
      - ``drop_count``
      - Bounded, 12 cycles
      - abc bmc3
-     - 96 s
+     - 86 s
    * - ``iso-beats``
      - ``iso_beats``
      - Bounded, 8 cycles
      - abc bmc3
-     - 84 s
+     - 71 s
    * - ``iso-config``
      - ``iso_config``
      - Bounded, 12 cycles
      - abc bmc3
-     - 120 s
+     - 106 s
    * - ``commit-commit_cover``, ``commit-commit_drain_cover``,
-       ``commit-shadow_cover``, ``ctx-fifo_cover``, ``iso-cover``
+       ``commit-shadow_cover``, ``spacing-ingress_cover``,
+       ``spacing-mf_cover``, ``ctx-fifo_cover``, ``iso-cover``
      - The covers listed below
      - Cover
      - smtbmc yices
-     - 12, 127, 12, 64 and 38 s
+     - 11, 162, 11, 13, 14, 61 and 29 s
 
-The commit proofs hold in every reachable state, so they need no depth
-argument. They close at two and three cycles because the invariants tie
-every register of the unit to the model. Before the invariants were written,
-abc pdr ran for about a minute on each of the two runs without converging.
+The commit and spacing proofs hold in every reachable state, so they need
+no depth argument. They close within a few cycles because the invariants
+tie the unit's registers to the harness counters. Before the invariants
+were written, abc pdr ran for about a minute on each of the two commit runs
+without converging.
 
 The bounded depths reach the following. Up to ten tokens after reset, beats
 of both carriers, the output queue filling under backpressure and reads of
@@ -1642,6 +1709,14 @@ carrier 0 alone.
      - 6
      - A shadow write of a carrier that is not pending, and a ``CFG``
        write of a pending carrier
+   * - ``spacing-ingress_cover``
+     - 20
+     - A count read and an output token of a carrier exactly ``N`` cycles
+       after its previous one, and a realignment after earlier processing
+   * - ``spacing-mf_cover``
+     - 30
+     - A history read and an output token of a carrier exactly ``N``
+       cycles after its previous one
    * - ``ctx-fifo_cover``
      - 12
      - A beat of each carrier, the tracked beat and a stalled beat
@@ -1665,19 +1740,21 @@ PASS, unbounded, k-induction over 2 cycles``. It fails when any run fails,
 ends in an error or a time-out (420 s per task), or leaves a property
 without a result. An induction that does not close is reported by
 SymbiYosys as ``UNKNOWN`` and fails too. Each run's log and counterexample
-are in ``build/formal/<run>``. One ``make formal`` took 7.6 minutes (455 s) of wall-clock
-time with ``FORMAL_JOBS`` = 2 on the shared machine.
+are in ``build/formal/<run>``. One ``make formal`` of the 17 runs took 8.1
+minutes (485 s) of wall-clock time with ``FORMAL_JOBS`` = 2 on the shared
+machine.
 
 Planted faults
 ~~~~~~~~~~~~~~
 
 Each property was shown once to catch a fault, on a copy of the tree under
-``build/fault`` that is never committed. The faults of the commit proofs are
-one-line changes to a copy of the RTL. Every commit fault also left the
-k-induction of ``commit-commit`` without a proof (``UNKNOWN``). To name the
-property that a fault breaks, each was run again as a bounded check from
-reset with abc bmc3 to 230 cycles, without the three invariants
-(``SPEC_ONLY``), and the first failure is listed. The faults of the
+``build/fault`` that is never committed. The faults of the commit and spacing
+proofs are one-line changes to a copy of the RTL. Every such fault also made
+the k-induction fail, either in its base case or, as ``UNKNOWN``, in its
+induction step. To name the property that a fault breaks, each was run again
+as a bounded check from reset without the invariants (``SPEC_ONLY``), with
+abc bmc3 to 230 cycles for the commit unit and with smtbmc to 30 cycles for
+the spacing harnesses, and the first failure is listed. The faults of the
 ``pzl_ctx`` proofs are planted at its ports, between the unit and the
 harness, and their runs use two solver steps per clock cycle.
 
@@ -1708,6 +1785,24 @@ harness, and their runs use two solver steps per clock cycle.
    * - ``pzl_formal_shadow_lock``
      - ``STEP`` left out of the shadow lock
      - Solver step 3, found by the k-induction base case
+   * - ``pzl_formal_ing_slot_spacing``
+     - Slot counter advanced by 2
+     - Solver step 11
+   * - ``pzl_formal_ing_slot_spacing``
+     - Resync stop two cycles short
+     - Solver step 17
+   * - ``pzl_formal_ing_count_rmw``
+     - Count array read in every cycle, not only when a slot is processed
+     - Solver step 5
+   * - ``pzl_formal_ing_token_spacing``
+     - Output token held for a second cycle
+     - Solver step 13
+   * - ``pzl_formal_mf_history_rmw``
+     - History write-back removed
+     - Solver step 17
+   * - ``pzl_formal_mf_token_spacing``
+     - Output valid also raised from stage 1
+     - Solver step 5
    * - ``pzl_formal_sequence``
      - ``SEQ`` of carrier 0 one lower when it is 2, so a number repeats
      - Solver step 13
@@ -1741,16 +1836,22 @@ way once, on a copy of the tree in which ``pzl_formal_props`` sees the beat
 or the read data through a fault chosen by a plusarg, on the small build.
 Every form failed: ``pzl_formal_sequence``, ``fifo_read``, ``drop_flag``
 and ``drop_count`` in ``backpressure`` or ``random_qpsk``, ``no_drop`` and
-``content`` in ``random_qpsk``. The commit forms (``pzl_formal_direct_apply``,
-``pending``, ``mark_pending`` and ``shadow_lock``) have not yet been shown
-against a planted fault in simulation.
+``content`` in ``random_qpsk``. The commit forms were shown the same way in
+``reconfig`` on the small build: ``pzl_formal_pending`` failed with pending
+seen one cycle longer, ``direct_apply`` with every direct apply hidden,
+``mark_pending`` with ``ctx_mark_pending`` seen high whenever the commit is
+pending, and ``shadow_lock`` with a shadow bit seen inverted while the
+commit is pending. The spacing forms have not been shown against a fault in
+simulation.
 
 Concurrent forms
 ~~~~~~~~~~~~~~~~
 
 Each property has the same name in the harness and in
-``pzl_formal_props.sv``, which is bound to ``pzl_ctx`` in both builds and
-keeps the same model over all ``N`` carriers. The commit forms take ``2N``
+``pzl_formal_props.sv``. Its main module is bound to ``pzl_ctx`` in both
+builds and keeps the same model over all ``N`` carriers, and two smaller
+modules carry the spacing properties and are bound to ``pzl_ingress`` and
+``pzl_mf``. The invariants have no concurrent form. The commit forms take ``2N``
 from the build, so they check the large build with its own row load. The
 drop count form stops comparing a carrier after its counter is written or
 saturates, and the content form follows one symbol per carrier at a time
@@ -1778,10 +1879,12 @@ forms and the tests named:
 * Isolation is proved for ``pzl_ctx`` only, and for its beats to 8 cycles.
   The units in front of it are covered by ``tb-isolation`` and the unit
   tests, and no datapath block is abstracted for a proof of the chain.
-* The read-modify-write spacing of the units' context arrays is asserted in
-  simulation only, by the spacing assertions of the unit checkers. The FIFO
-  proofs assume the spacing of the egress write word (no two symbols of one
-  carrier in consecutive cycles) instead of proving it.
+* The read-modify-write spacing is proved for the ingress count array and
+  the matched filter history only. The interpolator, detector, carrier loop
+  and demapper arrays, whose token timing depends on the timing NCO, are
+  checked in simulation by the spacing assertions of their unit checkers.
+  The FIFO proofs assume the spacing of the egress write word (no two
+  symbols of one carrier in consecutive cycles) instead of proving it.
 * The commit proofs take the apply reports as free inputs, so the cycle in
   which a marked commit clears is proved from its report set, not from the
   sample counts of the ingress and the interpolator. Those cycle bounds are
