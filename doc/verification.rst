@@ -1779,8 +1779,8 @@ harness, and their runs use two solver steps per clock cycle.
      - ``!ctx_direct_apply[c]`` removed from ``ctx_mark_pending``
      - Cycle 3
    * - ``pzl_formal_mark_pending``, ``pzl_formal_pending``
-     - ``!pending_q`` removed from ``commit_set``, so a 1 written in the
-       cycle of the clear starts a new commit
+     - ``!pending_q`` removed from ``commit_set``, so a 1 written while the
+       commit is pending is taken in the cycle of its clear
      - Cycle 20
    * - ``pzl_formal_shadow_lock``
      - ``STEP`` left out of the shadow lock
@@ -1851,10 +1851,10 @@ Each property has the same name in the harness and in
 ``pzl_formal_props.sv``. Its main module is bound to ``pzl_ctx`` in both
 builds and keeps the same model over all ``N`` carriers, and two smaller
 modules carry the spacing properties and are bound to ``pzl_ingress`` and
-``pzl_mf``. The invariants have no concurrent form. The commit forms take ``2N``
-from the build, so they check the large build with its own row load. The
-drop count form stops comparing a carrier after its counter is written or
-saturates, and the content form follows one symbol per carrier at a time
+``pzl_mf``. The invariants have no concurrent form. The commit forms take
+``2N`` from the build, so they check the large build with its own row load.
+The drop count form stops comparing a carrier after its counter is written
+or saturates, and the content form follows one symbol per carrier at a time
 from its write to its beat. The commit forms take their apply reports from
 the ports of ``pzl_ctx`` and derive the FIFO report from the ``dmp_apply``
 token, as the unit does. On the small build they ran without a failure in
