@@ -1857,12 +1857,13 @@ The drop count form stops comparing a carrier after its counter is written
 or saturates, and the content form follows one symbol per carrier at a time
 from its write to its beat. The commit forms take their apply reports from
 the ports of ``pzl_ctx`` and derive the FIFO report from the ``dmp_apply``
-token, as the unit does. On the small build they ran without a failure in
-``commit_disabled``, ``disable_reenable``, ``reconfig``, ``pending_write``,
-``resync_idle``, ``shadow_set``, ``backpressure`` and ``random_qpsk``. Two
-of these tests, ``commit_disabled`` and ``disable_reenable``, still fail on
-their own checks, which expect ``COMMIT`` to read 0 within a few cycles of a
-direct apply. The large build has not been run with the commit forms.
+token, as the unit does. On the small build the commit and spacing forms
+ran without a failure in ``commit_disabled``, ``disable_reenable``,
+``reconfig``, ``pending_write``, ``resync_idle``, ``shadow_set``,
+``backpressure``, ``random_qpsk``, ``gaps`` and ``resync``. Two of these
+tests, ``commit_disabled`` and ``disable_reenable``, still fail on their own
+checks, which expect ``COMMIT`` to read 0 within a few cycles of a direct
+apply. The large build was only linted with the new forms, not run.
 
 Limits
 ~~~~~~
