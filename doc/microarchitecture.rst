@@ -39,6 +39,8 @@ Units
      - Timing NCO, correction queue, cubic Farrow, strobe tagging, commit
        mark
      - NCO, 3 past samples per rail, parity, correction queue, active step
+       and enable in ``u_active`` (``N`` x 33, read one cycle ahead with
+       ``mf_pre_slot``, written at the input stage ``s``)
    * - ``pzl_ted``
      - Detector, normalizers and matching delay, PI filter, timing lock
      - mid sample, previous normalized sample, integrator, lock metric

@@ -45,6 +45,7 @@ module pzl_interp (
   localparam FLAGS_W = 2;
   localparam MU_ROUND_W = PZL_ITP_FMU_W + 2;
   localparam TOKEN_W = 3 + SLOT_W + PZL_SCNT_W;
+  localparam ACTIVE_W = PZL_STEP_W + 1;
 
   localparam [PZL_SCNT_W-1:0] MARK_OFFSET = PZL_ITP_K_A[PZL_SCNT_W-1:0];
   localparam [PZL_ITP_FMU_W-1:0] MU_MAX = {PZL_ITP_FMU_W{1'b1}};
@@ -95,10 +96,6 @@ module pzl_interp (
 
   genvar carrier;
 
-  // Active configuration stays in flop rows. A direct apply can load every carrier in one
-  // cycle, and the shadows may change two cycles later, which a one-port array cannot take.
-  wire [NUM_CARRIERS-1:0] active_enable;
-  wire [PZL_STEP_W*NUM_CARRIERS-1:0] active_step;
   reg [NUM_CARRIERS-1:0] nco_marked;
 
   // context word, read one cycle ahead and written back from s4
@@ -132,14 +129,59 @@ module pzl_interp (
   wire ontime_state_s0 = mf_first | context_s0[PZL_ITP_CTX_ONTIME_BIT];
   wire first_state_s0 = mf_first | context_s0[PZL_ITP_CTX_FIRST_BIT];
 
+  // active configuration, read one cycle ahead like the context word
+  wire [ACTIVE_W-1:0] active_s0;
+  wire token_load_s0;
+  wire load_valid_s0;
+  wire [SLOT_W-1:0] load_slot_s0;
+  wire [NUM_CARRIERS-1:0] load_owed;
+  wire [PZL_STEP_W-1:0] shadow_step_s0 = ctx_shadow_step[load_slot_s0*PZL_STEP_W+:PZL_STEP_W];
+  wire shadow_enable_s0 = ctx_shadow_cfg[load_slot_s0*REG_W+PZL_CFG_ENABLE_BIT];
+
+  pzl_ram_1r1w #(
+      .WIDTH(ACTIVE_W),
+      .DEPTH(NUM_CARRIERS)
+  ) u_active (
+      .clk    (clk),
+      .rd_en  (mf_pre_valid),
+      .rd_addr(mf_pre_slot),
+      .rd_data(active_s0),
+      .wr_en  (load_valid_s0),
+      .wr_addr(load_slot_s0),
+      .wr_data({shadow_enable_s0, shadow_step_s0})
+  );
+
+  // A carrier that owes a direct apply strobes on the shadow enable. The owed bit selects it
+  // rather than token_load, which depends on the mark and so on the strobe.
+  wire owed_s0 = load_owed[mf_slot];
+  wire enable_s0 = owed_s0 ? shadow_enable_s0 : active_s0[PZL_STEP_W];
+  wire [PZL_STEP_W-1:0] step_s0 = token_load_s0 ? shadow_step_s0 : active_s0[PZL_STEP_W-1:0];
+
   // strobe decision and commit mark
   wire time_below_one_s0 = time_s0[PZL_STEP_W-1:PZL_MU_W] == {PZL_ITP_INT_W{1'b0}};
-  wire strobe_s0 = mf_valid & active_enable[mf_slot] & time_below_one_s0;
+  wire strobe_s0 = mf_valid & enable_s0 & time_below_one_s0;
   wire ontime_s0 = strobe_s0 & ontime_state_s0;
   wire mark_s0 = ontime_s0 & ctx_mark_pending[mf_slot] & ~nco_marked[mf_slot];
 
   wire [NUM_CARRIERS-1:0] mark_select_s0 =
       mark_s0 ? (ONE_HOT_BASE << mf_slot) : {NUM_CARRIERS{1'b0}};
+
+  pzl_cfg_load #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_cfg_load (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctx_direct_apply(ctx_direct_apply),
+      .pre_valid       (mf_pre_valid),
+      .pre_slot        (mf_pre_slot),
+      .token_valid     (mf_valid),
+      .token_slot      (mf_slot),
+      .token_apply     (mark_s0),
+      .token_load      (token_load_s0),
+      .load_valid      (load_valid_s0),
+      .load_slot       (load_slot_s0),
+      .owed            (load_owed)
+  );
 
   // the mark and its apply report leave in the input cycle without a register, because the
   // ingress expects the target in the cycle the sample reaches the interpolator.
@@ -149,36 +191,9 @@ module pzl_interp (
   assign itp_applied_valid = mark_s0;
   assign itp_applied_slot = mf_slot;
 
-  // active rows and mark flags
+  // mark flags
   generate
-    for (carrier = 0; carrier < NUM_CARRIERS; carrier = carrier + 1) begin : g_control
-      wire load;
-      wire row_clk;
-      reg enable_q;
-      reg [PZL_STEP_W-1:0] step_q;
-
-      assign load = ctx_direct_apply[carrier] | mark_select_s0[carrier];
-
-      pzl_clock_gate u_row_gate (
-          .clk        (clk),
-          .enable     (load),
-          .test_enable(1'b0),
-          .gated_clk  (row_clk)
-      );
-
-      always @(posedge row_clk or negedge rst_n) begin
-        if (!rst_n) begin
-          enable_q <= 1'b0;
-          step_q   <= PZL_STEP_RESET;
-        end else begin
-          enable_q <= ctx_shadow_cfg[carrier*REG_W+PZL_CFG_ENABLE_BIT];
-          step_q   <= ctx_shadow_step[carrier*PZL_STEP_W+:PZL_STEP_W];
-        end
-      end
-
-      assign active_enable[carrier] = enable_q;
-      assign active_step[carrier*PZL_STEP_W+:PZL_STEP_W] = step_q;
-
+    for (carrier = 0; carrier < NUM_CARRIERS; carrier = carrier + 1) begin : g_marked
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           nco_marked[carrier] <= 1'b0;
@@ -198,6 +213,7 @@ module pzl_interp (
   reg first_s1;
   reg [PZL_SCNT_W-1:0] scnt_s1;
   reg [PZL_STEP_W-1:0] time_s1;
+  reg [PZL_STEP_W-1:0] step_s1;
   reg [PZL_STEP_W-1:0] corr_state_s1;
   reg ontime_next_s1;
   reg first_next_s1;
@@ -236,6 +252,7 @@ module pzl_interp (
     first_s1       <= mf_first;
     scnt_s1        <= mf_scnt;
     time_s1        <= time_s0;
+    step_s1        <= step_s0;
     corr_state_s1  <= corr_state_s0;
     ontime_next_s1 <= ontime_state_s0 ^ strobe_s0;
     first_next_s1  <= first_state_s0 & ~strobe_s0;
@@ -321,7 +338,7 @@ module pzl_interp (
   always @(posedge clk_s2) begin
     slot_s2  <= slot_s1;
     time_s2  <= time_s1;
-    step_s2  <= active_step[slot_s1*PZL_STEP_W+:PZL_STEP_W];
+    step_s2  <= step_s1;
     corr_s2  <= corr_s1;
     flags_s2 <= {first_next_s1, ontime_next_s1};
     hist_s2  <= hist_next_s1;

@@ -98,9 +98,10 @@ carrier's first sample. ``T`` is updated in the same way while ``ENABLE`` is
 0, but no interpolant is produced.
 
 ``MARKED`` is cleared in every cycle in which ``ctx_mark_pending[c]`` is low.
-``ctx_direct_apply[c]`` loads ``STEP`` and ``ENABLE`` from the shadows at once
-and is not reported. When a mark loads ``ENABLE`` = 0, the marked on-time
-interpolant is the carrier's last interpolant until the next first.
+``ctx_direct_apply[c]`` makes ``STEP`` and ``ENABLE`` of the carrier equal to
+its shadows from the next cycle on, and it is not reported. When a mark loads
+``ENABLE`` = 0, the marked on-time interpolant is the carrier's last
+interpolant until the next first.
 
 Correction queue
 ~~~~~~~~~~~~~~~~
@@ -230,8 +231,9 @@ Storage
 
 The loop state of a carrier is one context word in a ``pzl_ram_1r1w`` array
 (``u_context``). The correction queue is a second array (``u_queue.u_entries``)
-that only the detector's correction return writes. Everything else that is
-kept per carrier is in flop rows.
+that only the detector's correction return writes, and ``STEP`` and ``ENABLE``
+are a third (``u_active``), loaded from the shadows through ``pzl_cfg_load``.
+Everything else that is kept per carrier is in flop rows.
 
 .. list-table::
    :header-rows: 1
@@ -250,6 +252,10 @@ kept per carrier is in flop rows.
      - 40 bits: value [31:0], target [39:32], row ``4 c + index``
      - 128 x 40, one fakeregfile_128x64 tile
      - 32 x 40, flop rows
+   * - ``u_active``
+     - 33 bits: ``STEP`` [31:0], ``ENABLE`` [32]
+     - 32 x 33, flop rows
+     - 8 x 33, flop rows
 
 Every read and write of per-carrier state is listed below for a token in
 cycle ``s`` and a correction with ``ted_corr_valid`` in cycle ``v``.
@@ -273,12 +279,12 @@ cycle ``s`` and a correction with ``ted_corr_valid`` in cycle ``v``.
    * - queue tail pointer
      - ``v + 1`` and, by a first token, ``s + 1``
      - ``v + 1``
-   * - ``ENABLE``, ``MARKED``
+   * - ``STEP``, ``ENABLE`` (``u_active``)
+     - ``s - 1``, slot ``mf_pre_slot``
+     - ``s`` by a marked or owing token, or an empty cycle by an owed row
+   * - ``MARKED``
      - ``s``
-     - ``s`` by a mark, any cycle by ``ctx_direct_apply`` or pending low
-   * - ``STEP``
-     - ``s + 1``
-     - ``s`` by a mark, any cycle by ``ctx_direct_apply``
+     - ``s`` by a mark, any cycle by ``ctx_mark_pending`` low
 
 The context word of a token's carrier is read with ``mf_pre_valid`` and
 ``mf_pre_slot`` in cycle ``s - 1`` and is at the array output in cycle ``s``.
@@ -287,6 +293,19 @@ NCO update, whether the sample produced an interpolant or not. The next
 token of the carrier reads in ``s + N - 1`` or later, so the write-back is
 two cycles inside the ``N - 2`` budget at ``N`` = 8 and needs no bypass. The
 sample history is carried from ``s + 1`` to ``s + 4`` for this write.
+
+The active row is read alongside the context word and written at the end of
+``s``. A token takes ``STEP`` from the shadows instead of the row when it is
+marked or its carrier owes a direct load, and it then writes the row. A
+marked token still strobes on the ``ENABLE`` of the row, and an owing token
+strobes on the shadow ``ENABLE``. After ``ctx_direct_apply[c]`` the carrier
+owes a load until its row is written, either by its next token or in the
+first cycle without a token in which the slot position is ``c`` and no token
+of ``c`` reads the array. The slot position follows the tokens and counts on
+by one in every empty cycle, so the row is written within ``2N`` cycles, the
+load window in which ``pzl_ctx`` keeps the shadows unchanged and no token of
+the carrier is marked. ``pzl_interp_checker`` asserts this bound and that the
+array is never written and read on the same row in one cycle.
 
 A token with ``mf_first`` set uses the initial values and ignores the word it
 reads, and every other token reads the word that the carrier's previous
@@ -314,12 +333,10 @@ in that cycle. That entry is taken from the push register instead
    * - Flop rows per carrier
      - Width
      - Reason
-   * - ``STEP``, ``ENABLE``
-     - 32 + 1
-     - ``ctx_direct_apply`` can load any number of carriers in one cycle,
-       and pending clears with it, so a shadow can be rewritten two cycles
-       later. A one-port array cannot take that. Each row is clock-gated by
-       its load
+   * - owed load
+     - 1
+     - Set by ``ctx_direct_apply``, which can flag any number of carriers in
+       one cycle (``pzl_cfg_load``)
    * - ``MARKED``
      - 1
      - Cleared in every cycle in which ``ctx_mark_pending[c]`` is low

@@ -16,6 +16,12 @@ module pzl_interp_checker #(
     input logic mf_first,
     input logic [7:0] mf_scnt,
     input logic [NUM_CARRIERS-1:0] ctx_mark_pending,
+    input logic [NUM_CARRIERS-1:0] ctx_direct_apply,
+    input logic active_read,
+    input logic [$clog2(NUM_CARRIERS)-1:0] active_read_slot,
+    input logic active_write,
+    input logic [$clog2(NUM_CARRIERS)-1:0] active_write_slot,
+    input logic [NUM_CARRIERS-1:0] owed,
     input logic ted_corr_valid,
     input logic [$clog2(NUM_CARRIERS)-1:0] ted_corr_slot,
     input logic [7:0] ted_corr_target,
@@ -193,6 +199,32 @@ module pzl_interp_checker #(
   assert property (mark_while_pending)
   else $error("pzl_interp: mark without a pending commit");
 
+  // active configuration array
+  property active_read_write_rows;
+    @(posedge clk) disable iff (!rst_n)
+      active_read && active_write |-> active_read_slot != active_write_slot;
+  endproperty
+  assert property (active_read_write_rows)
+  else $error("pzl_interp: active row %0d written and read in one cycle", active_write_slot);
+
+  // every owed row is written before the load window of its direct apply ends
+  localparam LOAD_LAG = 2 * NUM_CARRIERS;
+
+  for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_owed
+    property owed_within_window;
+      @(posedge clk) disable iff (!rst_n) ctx_direct_apply[carrier] |-> ##(LOAD_LAG + 1) !owed[carrier];
+    endproperty
+    assert property (owed_within_window)
+    else $error("pzl_interp: carrier %0d still owes its direct load after the window", carrier);
+
+    property owed_only_after_apply;
+      @(posedge clk) disable iff (!rst_n)
+        !owed[carrier] && !ctx_direct_apply[carrier] |=> !owed[carrier];
+    endproperty
+    assert property (owed_only_after_apply)
+    else $error("pzl_interp: carrier %0d owes a load without a direct apply", carrier);
+  end
+
   // correction queue
   property queue_no_overflow;
     @(posedge clk) disable iff (!rst_n) corr_push_valid |-> !push_full;
@@ -276,7 +308,13 @@ bind pzl_interp pzl_interp_checker #(
     .mf_slot          (mf_slot),
     .mf_first         (mf_first),
     .mf_scnt          (mf_scnt),
-    .ctx_mark_pending      (ctx_mark_pending),
+    .ctx_mark_pending (ctx_mark_pending),
+    .ctx_direct_apply (ctx_direct_apply),
+    .active_read      (u_active.rd_en),
+    .active_read_slot (u_active.rd_addr),
+    .active_write     (u_active.wr_en),
+    .active_write_slot(u_active.wr_addr),
+    .owed             (u_cfg_load.owed),
     .ted_corr_valid   (ted_corr_valid),
     .ted_corr_slot    (ted_corr_slot),
     .ted_corr_target  (ted_corr_target),

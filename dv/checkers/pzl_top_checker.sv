@@ -23,7 +23,9 @@ module pzl_top_checker #(
     input wire                            cpr_valid,
     input wire [$clog2(NUM_CARRIERS)-1:0] cpr_slot,
     input wire                            dmp_valid,
-    input wire [$clog2(NUM_CARRIERS)-1:0] dmp_slot
+    input wire [$clog2(NUM_CARRIERS)-1:0] dmp_slot,
+    input wire [        NUM_CARRIERS-1:0] ctx_pending,
+    input wire [        NUM_CARRIERS-1:0] itp_owed
 );
 
   `include "pzl_defs.vh"
@@ -155,6 +157,21 @@ module pzl_top_checker #(
   assert property (@(posedge clk) disable iff (!rst_n_sync)
       dmp_valid |-> dmp_age[dmp_slot] >= SYMBOL_SPACING);
 
+  // the shadows may change once pending falls, so no owed active row may be left
+  reg [NUM_CARRIERS-1:0] pending_q;
+
+  always @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= ctx_pending;
+    end
+  end
+
+  pzl_top_itp_owed_at_clear :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      (pending_q & ~ctx_pending & itp_owed) == '0);
+
 endmodule
 
 bind pzl_demod pzl_top_checker #(
@@ -182,7 +199,9 @@ bind pzl_demod pzl_top_checker #(
     .cpr_valid    (cpr_valid),
     .cpr_slot     (cpr_slot),
     .dmp_valid    (dmp_valid),
-    .dmp_slot     (dmp_slot)
+    .dmp_slot     (dmp_slot),
+    .ctx_pending  (ctx_pending),
+    .itp_owed     (u_interp.u_cfg_load.owed)
 );
 
 bind pzl_demod pzl_pre_token_checker #(

@@ -13,6 +13,7 @@ QUEUE_DEPTH = 4
 MARK_LEAD = 16
 # worst-case distance from the ideal cubic, in LSB of Q1.15
 TOLERANCE = 1.67
+LOAD_KINDS = ("drain loads", "owed token loads", "marked loads")
 
 
 def signed32(value):
@@ -92,6 +93,8 @@ def main():
 
     last_cycle = max(events)
     carriers = [Carrier() for _ in range(carriers_total)]
+    owed_since = {}
+    load_lag = 2 * carriers_total
     expected = defaultdict(list)
     errors = []
     stats = defaultdict(int)
@@ -183,12 +186,39 @@ def main():
             state.hist_i = state.hist_i[1:] + [sample_i]
             state.hist_q = state.hist_q[1:] + [sample_q]
 
-        # direct apply loads at the end of the cycle
+        # active-array writes: an owed row by a token or an empty cycle, or a marked token
+        token_slots = [values[0] for kind, values in cycle_events if kind == "T"]
+        mark_slots = [values[0] for kind, values, *_ in expected[cycle] if kind == "A"]
+        loads = [values for kind, values in cycle_events if kind == "L"]
+        if len(loads) > 1:
+            error("cycle %d: %d active-array writes" % (cycle, len(loads)))
+        for slot, load_kind in loads:
+            stats[LOAD_KINDS[load_kind]] += 1
+            if load_kind == 2 and slot not in mark_slots:
+                error("cycle %d: marked load of carrier %d without a mark" % (cycle, slot))
+            if load_kind != 2 and slot not in owed_since:
+                error("cycle %d: owed load of carrier %d that owes nothing" % (cycle, slot))
+            if load_kind == 1 and slot not in token_slots:
+                error("cycle %d: token load of carrier %d without its token" % (cycle, slot))
+            if load_kind == 0 and token_slots:
+                error("cycle %d: empty-cycle load beside a token" % cycle)
+            if load_kind != 2:
+                owed_since.pop(slot, None)
+        for slot in token_slots:
+            if slot in owed_since and [slot, 1] not in loads:
+                error("cycle %d: token of carrier %d did not load its owed row" % (cycle, slot))
+        for slot, since in list(owed_since.items()):
+            if cycle > since + load_lag:
+                error("cycle %d: carrier %d still owes the direct apply of cycle %d" % (cycle, slot, since))
+                owed_since.pop(slot)
+
+        # direct apply takes effect at the end of the cycle, and the row is owed from then
         for kind, values in cycle_events:
             if kind == "D":
                 state = carriers[values[0]]
                 state.step = state.shadow_step
                 state.enable = state.shadow_enable
+                owed_since[values[0]] = cycle
 
         # corrections are usable from the next cycle
         for kind, values in cycle_events:
@@ -235,6 +265,8 @@ def main():
     print("%-22s %.3f LSB (tolerance %.2f)" % ("max error", max_error, TOLERANCE))
     if stats["interpolants checked"] == 0 or stats["corrections used"] == 0 or stats["marks"] == 0:
         error("stimulus did not exercise interpolants, corrections and marks")
+    if any(stats[name] == 0 for name in LOAD_KINDS):
+        error("stimulus did not exercise every kind of active-array write")
     if errors:
         print("FAIL: %d errors" % len(errors))
         return 1

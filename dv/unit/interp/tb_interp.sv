@@ -15,6 +15,8 @@ module tb_interp;
   localparam PENDING_MAX = 60;
   localparam START_CYCLE = 4;
   localparam START_DELAY = 2;
+  // shadows and marks wait this long after a direct apply, as pzl_ctx keeps the commit pending
+  localparam LOAD_LAG = 2 * NUM_CARRIERS;
 
   // step range 1.1 to 2.0 in Q2.30
   localparam longint STEP_LOW = 64'd1181116006;
@@ -119,6 +121,7 @@ module tb_interp;
   bit disabling[NUM_CARRIERS];
   longint pending_fall[NUM_CARRIERS];
   longint reenable_at[NUM_CARRIERS];
+  longint load_until[NUM_CARRIERS];
   longint start_at[NUM_CARRIERS];
   real tone_phase[NUM_CARRIERS];
   real tone_rate[NUM_CARRIERS];
@@ -184,8 +187,12 @@ module tb_interp;
   task automatic commit(int carrier, bit [PZL_STEP_W-1:0] step, bit enable, bit direct);
     ctx_shadow_step[carrier*PZL_STEP_W+:PZL_STEP_W] <= step;
     ctx_shadow_cfg[carrier*REG_W+:REG_W] <= {31'd0, enable};
-    if (direct) ctx_direct_apply[carrier] <= 1'b1;
-    else ctx_pending[carrier] <= 1'b1;
+    if (direct) begin
+      ctx_direct_apply[carrier] <= 1'b1;
+      load_until[carrier] = cycle + 1 + LOAD_LAG;
+    end else begin
+      ctx_pending[carrier] <= 1'b1;
+    end
     $fwrite(log_file, "%s %0d %0d %0d %0d\n", direct ? "D" : "P", cycle + 1, carrier, step, enable);
   endtask
 
@@ -213,6 +220,10 @@ module tb_interp;
       end
       if (itp_applied_valid) begin
         $fwrite(log_file, "A %0d %0d\n", cycle, itp_applied_slot);
+      end
+      if (dut.load_valid_s0) begin
+        $fwrite(log_file, "L %0d %0d %0d\n", cycle, dut.load_slot_s0,
+                !dut.token_load_s0 ? 0 : (itp_mark_valid ? 2 : 1));
       end
     end
   end
@@ -275,7 +286,8 @@ module tb_interp;
       // new commits, some of them disables
       if ($urandom % 200 == 0) begin
         carrier = $urandom % active_carriers;
-        if (ingress_enable[carrier] && !ctx_pending[carrier] && !disabling[carrier]) begin
+        if (ingress_enable[carrier] && !ctx_pending[carrier] && !disabling[carrier]
+            && cycle + 1 > load_until[carrier]) begin
           if ($urandom % 4 == 0) begin
             disabling[carrier] = 1'b1;
             pending_fall[carrier] = -1;
@@ -296,7 +308,8 @@ module tb_interp;
         pause_left--;
         if (cycle - last_token_cycle > 2 * PZL_ITP_LAT && $urandom % 64 == 0) begin
           carrier = $urandom % active_carriers;
-          if (ingress_enable[carrier] && !ctx_pending[carrier] && !disabling[carrier]) begin
+          if (ingress_enable[carrier] && !ctx_pending[carrier] && !disabling[carrier]
+              && cycle + 1 > load_until[carrier]) begin
             commit(carrier, random_step(), 1'b1, 1'b1);
           end
         end
@@ -380,6 +393,7 @@ module tb_interp;
       disabling[carrier] = 1'b0;
       pending_fall[carrier] = -1;
       reenable_at[carrier] = carrier < int'(active_carriers) ? START_CYCLE : -1;
+      load_until[carrier] = -1;
       start_at[carrier] = -1;
       last_delivery[carrier] = 0;
       tone_phase[carrier] = 0.0;

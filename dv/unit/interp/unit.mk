@@ -1,6 +1,6 @@
 UNIT_INTERP_DIR   := dv/unit/interp
 UNIT_INTERP_BUILD := build/unit-interp
-UNIT_INTERP_RTL   := rtl/pzl_interp_farrow.v rtl/pzl_interp_queue.v rtl/pzl_interp.v \
+UNIT_INTERP_RTL   := rtl/pzl_interp_farrow.v rtl/pzl_interp_queue.v rtl/pzl_interp.v rtl/pzl_cfg_load.v \
                      rtl/pzl_ram_1r1w.v rtl/pzl_clock_gate.v
 UNIT_INTERP_TECH  := dv/tech/fakeregfile_32x46.v dv/tech/fakeregfile_64x64.v \
                      dv/tech/fakeregfile_128x64.v
