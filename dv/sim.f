@@ -11,5 +11,6 @@ dv/checkers/pzl_cpr_checker.sv
 dv/checkers/pzl_demap_checker.sv
 dv/checkers/pzl_ctx_checker.sv
 dv/checkers/pzl_top_checker.sv
+dv/checkers/pzl_gate_checker.sv
 dv/checkers/pzl_cover_points.sv
 dv/checkers/pzl_formal_props.sv

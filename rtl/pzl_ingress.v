@@ -178,16 +178,23 @@ module pzl_ingress (
     end
   end
 
-  always @(posedge clk) begin
-    if (ing_process_s0) begin
-      ing_tvalid_s1 <= s_axis_tvalid;
-      ing_slot_s1 <= ing_slot_s0;
-      ing_tuser_s1 <= s_axis_tuser;
-      ing_tdata_s1 <= s_axis_tdata;
-      ing_agc_s1 <= ctx_agc;
-      ing_mark_hit_s1 <= ing_mark_hit_s0;
-      ing_mark_target_s1 <= itp_mark_target;
-    end
+  wire ing_clk_s1;
+
+  pzl_clock_gate u_gate_s1 (
+      .clk        (clk),
+      .enable     (ing_process_s0),
+      .test_enable(1'b0),
+      .gated_clk  (ing_clk_s1)
+  );
+
+  always @(posedge ing_clk_s1) begin
+    ing_tvalid_s1 <= s_axis_tvalid;
+    ing_slot_s1 <= ing_slot_s0;
+    ing_tuser_s1 <= s_axis_tuser;
+    ing_tdata_s1 <= s_axis_tdata;
+    ing_agc_s1 <= ctx_agc;
+    ing_mark_hit_s1 <= ing_mark_hit_s0;
+    ing_mark_target_s1 <= itp_mark_target;
   end
 
   // classification and apply decision
@@ -289,17 +296,24 @@ module pzl_ingress (
     end
   end
 
-  always @(posedge clk) begin
-    if (ing_token_s1) begin
-      ing_first_s2 <= !ing_started_s1;
-      ing_update_s2 <= ing_real_s1 && !ing_agc_s1[PZL_AGC_FREEZE_BIT];
-      ing_count_s2 <= ing_count_s1;
-      ing_i_s2 <= ing_real_s1 ? ing_tdata_s1[PZL_IQ_W-1:0] : {PZL_IQ_W{1'b0}};
-      ing_q_s2 <= ing_real_s1 ? ing_tdata_s1[PZL_TDATA_W-1:PZL_IQ_W] : {PZL_IQ_W{1'b0}};
-      ing_gain_s2 <= ing_gain_s1;
-      ing_ref_s2 <= ing_agc_s1[PZL_AGC_REF_LSB+:PZL_AGC_REF_W];
-      ing_rate_s2 <= ing_agc_s1[PZL_AGC_RATE_LSB+:PZL_AGC_RATE_W];
-    end
+  wire ing_clk_s2;
+
+  pzl_clock_gate u_gate_s2 (
+      .clk        (clk),
+      .enable     (ing_token_s1),
+      .test_enable(1'b0),
+      .gated_clk  (ing_clk_s2)
+  );
+
+  always @(posedge ing_clk_s2) begin
+    ing_first_s2 <= !ing_started_s1;
+    ing_update_s2 <= ing_real_s1 && !ing_agc_s1[PZL_AGC_FREEZE_BIT];
+    ing_count_s2 <= ing_count_s1;
+    ing_i_s2 <= ing_real_s1 ? ing_tdata_s1[PZL_IQ_W-1:0] : {PZL_IQ_W{1'b0}};
+    ing_q_s2 <= ing_real_s1 ? ing_tdata_s1[PZL_TDATA_W-1:PZL_IQ_W] : {PZL_IQ_W{1'b0}};
+    ing_gain_s2 <= ing_gain_s1;
+    ing_ref_s2 <= ing_agc_s1[PZL_AGC_REF_LSB+:PZL_AGC_REF_W];
+    ing_rate_s2 <= ing_agc_s1[PZL_AGC_RATE_LSB+:PZL_AGC_RATE_W];
   end
 
   assign ing_count_write_s2 = ing_token_s2;
@@ -346,19 +360,26 @@ module pzl_ingress (
     end
   end
 
-  always @(posedge clk) begin
-    if (ing_token_s2) begin
-      ing_first_s3 <= ing_first_s2;
-      ing_apply_s3 <= ing_apply_s2;
-      ing_update_s3 <= ing_update_s2;
-      ing_slot_s3 <= ing_slot_s2;
-      ing_count_s3 <= ing_count_s2;
-      ing_product_i_s3 <= ing_product_i_s2;
-      ing_product_q_s3 <= ing_product_q_s2;
-      ing_gain_s3 <= ing_gain_s2;
-      ing_ref_s3 <= ing_ref_s2;
-      ing_rate_s3 <= ing_rate_s2;
-    end
+  wire ing_clk_s3;
+
+  pzl_clock_gate u_gate_s3 (
+      .clk        (clk),
+      .enable     (ing_token_s2),
+      .test_enable(1'b0),
+      .gated_clk  (ing_clk_s3)
+  );
+
+  always @(posedge ing_clk_s3) begin
+    ing_first_s3 <= ing_first_s2;
+    ing_apply_s3 <= ing_apply_s2;
+    ing_update_s3 <= ing_update_s2;
+    ing_slot_s3 <= ing_slot_s2;
+    ing_count_s3 <= ing_count_s2;
+    ing_product_i_s3 <= ing_product_i_s2;
+    ing_product_q_s3 <= ing_product_q_s2;
+    ing_gain_s3 <= ing_gain_s2;
+    ing_ref_s3 <= ing_ref_s2;
+    ing_rate_s3 <= ing_rate_s2;
   end
 
   // shift and saturate to Q1.11
@@ -403,19 +424,26 @@ module pzl_ingress (
     end
   end
 
-  always @(posedge clk) begin
-    if (ing_token_s3) begin
-      ing_first_s4 <= ing_first_s3;
-      ing_apply_s4 <= ing_apply_s3;
-      ing_update_s4 <= ing_update_s3;
-      ing_slot_s4 <= ing_slot_s3;
-      ing_count_s4 <= ing_count_s3;
-      ing_i_s4 <= ing_sat_i_s3;
-      ing_q_s4 <= ing_sat_q_s3;
-      ing_gain_s4 <= ing_gain_s3;
-      ing_ref_s4 <= ing_ref_s3;
-      ing_rate_s4 <= ing_rate_s3;
-    end
+  wire ing_clk_s4;
+
+  pzl_clock_gate u_gate_s4 (
+      .clk        (clk),
+      .enable     (ing_token_s3),
+      .test_enable(1'b0),
+      .gated_clk  (ing_clk_s4)
+  );
+
+  always @(posedge ing_clk_s4) begin
+    ing_first_s4 <= ing_first_s3;
+    ing_apply_s4 <= ing_apply_s3;
+    ing_update_s4 <= ing_update_s3;
+    ing_slot_s4 <= ing_slot_s3;
+    ing_count_s4 <= ing_count_s3;
+    ing_i_s4 <= ing_sat_i_s3;
+    ing_q_s4 <= ing_sat_q_s3;
+    ing_gain_s4 <= ing_gain_s3;
+    ing_ref_s4 <= ing_ref_s3;
+    ing_rate_s4 <= ing_rate_s3;
   end
 
   assign ing_valid = ing_token_s4;
@@ -444,16 +472,23 @@ module pzl_ingress (
     end
   end
 
-  always @(posedge clk) begin
-    if (ing_token_s4) begin
-      ing_update_s5 <= ing_update_s4;
-      ing_slot_s5 <= ing_slot_s4;
-      ing_mag_i_s5 <= ing_i_s4[PZL_IQ_W-1] ? -ing_i_s4 : ing_i_s4;
-      ing_mag_q_s5 <= ing_q_s4[PZL_IQ_W-1] ? -ing_q_s4 : ing_q_s4;
-      ing_gain_s5 <= ing_gain_s4;
-      ing_ref_s5 <= ing_ref_s4;
-      ing_rate_s5 <= ing_rate_s4;
-    end
+  wire ing_clk_s5;
+
+  pzl_clock_gate u_gate_s5 (
+      .clk        (clk),
+      .enable     (ing_token_s4),
+      .test_enable(1'b0),
+      .gated_clk  (ing_clk_s5)
+  );
+
+  always @(posedge ing_clk_s5) begin
+    ing_update_s5 <= ing_update_s4;
+    ing_slot_s5 <= ing_slot_s4;
+    ing_mag_i_s5 <= ing_i_s4[PZL_IQ_W-1] ? -ing_i_s4 : ing_i_s4;
+    ing_mag_q_s5 <= ing_q_s4[PZL_IQ_W-1] ? -ing_q_s4 : ing_q_s4;
+    ing_gain_s5 <= ing_gain_s4;
+    ing_ref_s5 <= ing_ref_s4;
+    ing_rate_s5 <= ing_rate_s4;
   end
 
   // level error
@@ -472,15 +507,22 @@ module pzl_ingress (
     end
   end
 
-  always @(posedge clk) begin
-    if (ing_token_s5) begin
-      ing_update_s6 <= ing_update_s5;
-      ing_slot_s6 <= ing_slot_s5;
-      ing_error_s6 <= $signed({1'b0, ing_ref_s5}) - $signed({2'b00, ing_mag_i_s5}) -
-          $signed({2'b00, ing_mag_q_s5});
-      ing_gain_s6 <= ing_gain_s5;
-      ing_rate_s6 <= ing_rate_s5;
-    end
+  wire ing_clk_s6;
+
+  pzl_clock_gate u_gate_s6 (
+      .clk        (clk),
+      .enable     (ing_token_s5),
+      .test_enable(1'b0),
+      .gated_clk  (ing_clk_s6)
+  );
+
+  always @(posedge ing_clk_s6) begin
+    ing_update_s6 <= ing_update_s5;
+    ing_slot_s6 <= ing_slot_s5;
+    ing_error_s6 <= $signed({1'b0, ing_ref_s5}) - $signed({2'b00, ing_mag_i_s5}) -
+        $signed({2'b00, ing_mag_q_s5});
+    ing_gain_s6 <= ing_gain_s5;
+    ing_rate_s6 <= ing_rate_s5;
   end
 
   // loop step
@@ -498,13 +540,20 @@ module pzl_ingress (
     end
   end
 
-  always @(posedge clk) begin
-    if (ing_token_s6) begin
-      ing_update_s7 <= ing_update_s6;
-      ing_slot_s7 <= ing_slot_s6;
-      ing_step_s7 <= ing_error_s6 >>> ing_rate_s6;
-      ing_gain_s7 <= ing_gain_s6;
-    end
+  wire ing_clk_s7;
+
+  pzl_clock_gate u_gate_s7 (
+      .clk        (clk),
+      .enable     (ing_token_s6),
+      .test_enable(1'b0),
+      .gated_clk  (ing_clk_s7)
+  );
+
+  always @(posedge ing_clk_s7) begin
+    ing_update_s7 <= ing_update_s6;
+    ing_slot_s7 <= ing_slot_s6;
+    ing_step_s7 <= ing_error_s6 >>> ing_rate_s6;
+    ing_gain_s7 <= ing_gain_s6;
   end
 
   // gain update and clamp

@@ -264,4 +264,11 @@ Pipeline
      - Gain sum and clamp, gain written at the end of the cycle
 
 The datapath registers from cycle ``s + 1`` on load only for a token, so a
-disabled carrier's slot leaves them unchanged.
+disabled carrier's slot leaves them unchanged. Each of the seven stage banks
+is clocked through its own ``pzl_clock_gate`` (``u_gate_s1`` to
+``u_gate_s7``) and has no enable multiplexer. The gate of the input register
+is opened by ``ing_process_s0``, and the gate of every later bank by the
+token valid of the stage in front of it. The valid bits, the slot of cycle
+``s + 2`` and the event strobes run on ``clk`` with reset.
+``pzl_gate_checker`` asserts that a valid bit never rises after an edge at
+which the gate of its bank was closed.

@@ -3,6 +3,7 @@ UNIT_INGRESS_BUILD ?= build/unit-ingress
 UNIT_INGRESS_RTL   ?= rtl/pzl_ingress.v
 UNIT_INGRESS_SRC   := $(UNIT_INGRESS_RTL) rtl/pzl_ram_1r1w.v rtl/pzl_clock_gate.v $(TECH_FILES) \
                       dv/checkers/pzl_shared_checkers.sv dv/checkers/pzl_ingress_checker.sv \
+                      dv/checkers/pzl_gate_checker.sv \
                       $(UNIT_INGRESS_DIR)/pzl_ingress_unit_tb.sv
 UNIT_INGRESS_INC   := rtl/include/pzl_defs.vh rtl/include/pzl_ingress_defs.vh \
                       rtl/include/pzl_unit_defaults.vh

@@ -5,7 +5,8 @@ UNIT_INTERP_RTL   := rtl/pzl_interp_farrow.v rtl/pzl_interp_queue.v rtl/pzl_inte
 UNIT_INTERP_TECH  := dv/tech/fakeregfile_32x46.v dv/tech/fakeregfile_64x64.v \
                      dv/tech/fakeregfile_128x64.v
 UNIT_INTERP_SRC   := $(UNIT_INTERP_RTL) $(UNIT_INTERP_TECH) dv/checkers/pzl_shared_checkers.sv \
-                     dv/checkers/pzl_interp_checker.sv $(UNIT_INTERP_DIR)/tb_interp.sv
+                     dv/checkers/pzl_interp_checker.sv dv/checkers/pzl_gate_checker.sv \
+                     $(UNIT_INTERP_DIR)/tb_interp.sv
 UNIT_INTERP_FLAGS := --binary --timing --assert -O2 -j 2 -Irtl/include rtl/lint_waivers.vlt \
                      -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC --top-module tb_interp
 
