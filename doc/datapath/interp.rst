@@ -304,8 +304,9 @@ first cycle without a token in which the slot position is ``c`` and no token
 of ``c`` reads the array. The slot position follows the tokens and counts on
 by one in every empty cycle, so the row is written within ``2N`` cycles, the
 load window in which ``pzl_ctx`` keeps the shadows unchanged and no token of
-the carrier is marked. ``pzl_interp_checker`` asserts this bound and that the
-array is never written and read on the same row in one cycle.
+the carrier is marked. ``pzl_interp_checker`` asserts this bound, that no
+token is marked while its carrier owes a load, and that the array is never
+written and read on the same row in one cycle.
 
 A token with ``mf_first`` set uses the initial values and ignores the word it
 reads, and every other token reads the word that the carrier's previous

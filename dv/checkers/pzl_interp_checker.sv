@@ -217,6 +217,13 @@ module pzl_interp_checker #(
     assert property (owed_within_window)
     else $error("pzl_interp: carrier %0d still owes its direct load after the window", carrier);
 
+    // the strobe enable of an owing carrier comes from the shadow, which a mark must not see
+    property no_mark_while_owed;
+      @(posedge clk) disable iff (!rst_n) itp_mark_valid && itp_mark_slot == carrier |-> !owed[carrier];
+    endproperty
+    assert property (no_mark_while_owed)
+    else $error("pzl_interp: mark of carrier %0d while it owes a direct load", carrier);
+
     property owed_only_after_apply;
       @(posedge clk) disable iff (!rst_n)
         !owed[carrier] && !ctx_direct_apply[carrier] |=> !owed[carrier];
