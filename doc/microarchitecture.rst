@@ -41,7 +41,8 @@ Units
      - NCO, 3 past samples per rail, parity, correction queue, active step
    * - ``pzl_ted``
      - Detector, normalizers and matching delay, PI filter, timing lock
-     - mid sample, previous normalized sample, integrator, lock metric
+     - mid sample, previous normalized sample, integrator, lock metric,
+       active configuration
    * - ``pzl_cpr``
      - Derotation, phase detector, PLL, frequency detector, carrier lock
      - phase, frequency, acquisition state, lock metric

@@ -44,7 +44,9 @@ module pzl_ted (
   localparam REG_W = 32;
   localparam SAMPLE_W = 2 * PZL_DATA_W;
   localparam MODE_W = 2;
-  localparam NORM_W = 2 + SLOT_W + MODE_W + SAMPLE_W + PZL_SCNT_W;
+  localparam GAINS_W = PZL_TED_GAINS_W;
+  localparam LOOP_CONFIG_W = GAINS_W + PZL_TPULL_W;
+  localparam NORM_W = 1 + SLOT_W + MODE_W + SAMPLE_W + PZL_SCNT_W + LOOP_CONFIG_W;
 
   input wire clk;
   input wire rst_n;
@@ -104,6 +106,8 @@ module pzl_ted (
   wire [PZL_TED_THR_W-1:0] lock_on_s1;
   wire [PZL_TED_THR_W-1:0] lock_off_s1;
   wire [PZL_TED_AVG_W-1:0] lock_avg_s1;
+  wire [GAINS_W-1:0] gains_s1;
+  wire [PZL_TPULL_W-1:0] tpull_s1;
   wire cordic_valid_s1;
   wire signed [PZL_DATA_W-1:0] cordic_i_s1;
   wire signed [PZL_DATA_W-1:0] cordic_q_s1;
@@ -129,6 +133,8 @@ module pzl_ted (
       .itp_i            (itp_i),
       .itp_q            (itp_q),
       .ctx_shadow_cfg   (ctx_shadow_cfg),
+      .ctx_shadow_tloop (ctx_shadow_tloop),
+      .ctx_shadow_tpull (ctx_shadow_tpull),
       .ctx_direct_apply (ctx_direct_apply),
       .ctx_tlock        (ctx_tlock),
       .ctx_rho_min      (ctx_rho_min),
@@ -149,6 +155,8 @@ module pzl_ted (
       .lock_on_s1       (lock_on_s1),
       .lock_off_s1      (lock_off_s1),
       .lock_avg_s1      (lock_avg_s1),
+      .gains_s1         (gains_s1),
+      .tpull_s1         (tpull_s1),
       .cordic_valid_s1  (cordic_valid_s1),
       .cordic_i_s1      (cordic_i_s1),
       .cordic_q_s1      (cordic_q_s1),
@@ -270,7 +278,9 @@ module pzl_ted (
   reg [PZL_TED_NORM_STAGES-1:0] norm_valid;
   wire [NORM_W-1:0] norm_data[0:PZL_TED_NORM_STAGES-1];
 
-  wire [NORM_W-1:0] norm_data_s1 = {start_s1, apply_s1, slot_s1, mode_s1, mid_i_s1, mid_q_s1, target_s1};
+  wire [NORM_W-1:0] norm_data_s1 = {
+    start_s1, slot_s1, mode_s1, mid_i_s1, mid_q_s1, target_s1, gains_s1, tpull_s1
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -311,7 +321,7 @@ module pzl_ted (
   endgenerate
 
   wire valid_s20 = norm_valid[PZL_TED_NORM_STAGES-2];
-  wire [SLOT_W-1:0] slot_s20 = norm_data[PZL_TED_NORM_STAGES-2][NORM_W-3-:SLOT_W];
+  wire [SLOT_W-1:0] slot_s20 = norm_data[PZL_TED_NORM_STAGES-2][NORM_W-2-:SLOT_W];
 
   // normalizer output select
   reg [SAMPLE_W-1:0] norm_s21;
@@ -337,19 +347,57 @@ module pzl_ted (
 
   wire valid_s21 = norm_valid[PZL_TED_NORM_STAGES-1];
   wire start_s21;
-  wire apply_s21;
   wire [SLOT_W-1:0] slot_s21;
   wire [MODE_W-1:0] mode_s21;
   wire signed [PZL_DATA_W-1:0] mid_i_s21;
   wire signed [PZL_DATA_W-1:0] mid_q_s21;
   wire [PZL_SCNT_W-1:0] target_s21;
+  wire [LOOP_CONFIG_W-1:0] loop_config_s21;
 
-  assign {start_s21, apply_s21, slot_s21, mode_s21, mid_i_s21, mid_q_s21, target_s21} = norm_data[PZL_TED_NORM_STAGES-1];
+  assign {start_s21, slot_s21, mode_s21, mid_i_s21, mid_q_s21, target_s21, loop_config_s21} = norm_data[PZL_TED_NORM_STAGES-1];
+
+  // loop configuration on to the gain read stage
+  localparam LOOP_CONFIG_STAGES = 3;
+
+  reg [LOOP_CONFIG_STAGES-1:1] loop_config_valid;
+  wire [LOOP_CONFIG_STAGES-1:0] loop_config_load = {loop_config_valid, valid_s21};
+  wire [LOOP_CONFIG_W-1:0] loop_config_pipe[0:LOOP_CONFIG_STAGES];
+
+  assign loop_config_pipe[0] = loop_config_s21;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_config_valid <= {(LOOP_CONFIG_STAGES - 1) {1'b0}};
+    end else begin
+      loop_config_valid <= loop_config_load[LOOP_CONFIG_STAGES-2:0];
+    end
+  end
+
+  generate
+    for (stage = 0; stage < LOOP_CONFIG_STAGES; stage = stage + 1) begin : g_loop_config
+      wire                     stage_clk;
+      reg  [LOOP_CONFIG_W-1:0] config_q;
+
+      pzl_clock_gate u_stage_gate (
+          .clk        (clk),
+          .enable     (loop_config_load[stage]),
+          .test_enable(1'b0),
+          .gated_clk  (stage_clk)
+      );
+
+      always @(posedge stage_clk) begin
+        config_q <= loop_config_pipe[stage];
+      end
+
+      assign loop_config_pipe[stage+1] = config_q;
+    end
+  endgenerate
+
+  wire [GAINS_W-1:0] gains_s24 = loop_config_pipe[LOOP_CONFIG_STAGES][PZL_TPULL_W+:GAINS_W];
+  wire [PZL_TPULL_W-1:0] tpull_s24 = loop_config_pipe[LOOP_CONFIG_STAGES][PZL_TPULL_W-1:0];
 
   // detector
   wire valid_s24;
-  wire apply_s24;
-  wire [SLOT_W-1:0] slot_s24;
   wire valid_s25;
   wire start_s25;
   wire [SLOT_W-1:0] slot_s25;
@@ -367,7 +415,6 @@ module pzl_ted (
       .slot_s20      (slot_s20),
       .valid_s21     (valid_s21),
       .start_s21     (start_s21),
-      .apply_s21     (apply_s21),
       .slot_s21      (slot_s21),
       .mode_s21      (mode_s21),
       .norm_i_s21    (norm_s21[SAMPLE_W-1:PZL_DATA_W]),
@@ -376,8 +423,6 @@ module pzl_ted (
       .mid_q_s21     (mid_q_s21),
       .target_s21    (target_s21),
       .valid_s24     (valid_s24),
-      .apply_s24     (apply_s24),
-      .slot_s24      (slot_s24),
       .valid_s25     (valid_s25),
       .start_s25     (start_s25),
       .slot_s25      (slot_s25),
@@ -391,12 +436,9 @@ module pzl_ted (
   ) u_loop (
       .clk             (clk),
       .rst_n           (rst_n),
-      .ctx_shadow_tloop(ctx_shadow_tloop),
-      .ctx_shadow_tpull(ctx_shadow_tpull),
-      .ctx_direct_apply(ctx_direct_apply),
       .valid_s24       (valid_s24),
-      .apply_s24       (apply_s24),
-      .slot_s24        (slot_s24),
+      .gains_s24       (gains_s24),
+      .tpull_s24       (tpull_s24),
       .valid_s25       (valid_s25),
       .start_s25       (start_s25),
       .slot_s25        (slot_s25),

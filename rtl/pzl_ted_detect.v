@@ -7,7 +7,6 @@ module pzl_ted_detect (
     slot_s20,
     valid_s21,
     start_s21,
-    apply_s21,
     slot_s21,
     mode_s21,
     norm_i_s21,
@@ -16,8 +15,6 @@ module pzl_ted_detect (
     mid_q_s21,
     target_s21,
     valid_s24,
-    apply_s24,
-    slot_s24,
     valid_s25,
     start_s25,
     slot_s25,
@@ -45,7 +42,6 @@ module pzl_ted_detect (
   input wire [SLOT_W-1:0] slot_s20;
   input wire valid_s21;
   input wire start_s21;
-  input wire apply_s21;
   input wire [SLOT_W-1:0] slot_s21;
   input wire [MODE_W-1:0] mode_s21;
   input wire signed [PZL_DATA_W-1:0] norm_i_s21;
@@ -55,8 +51,6 @@ module pzl_ted_detect (
   input wire [PZL_SCNT_W-1:0] target_s21;
 
   output reg valid_s24;
-  output reg apply_s24;
-  output reg [SLOT_W-1:0] slot_s24;
   output reg valid_s25;
   output reg start_s25;
   output reg [SLOT_W-1:0] slot_s25;
@@ -106,7 +100,6 @@ module pzl_ted_detect (
   // detector difference
   reg valid_s22;
   reg start_s22;
-  reg apply_s22;
   reg [SLOT_W-1:0] slot_s22;
   reg [MODE_W-1:0] mode_s22;
   reg signed [PZL_TED_DIFF_W-1:0] diff_i_s22;
@@ -134,7 +127,6 @@ module pzl_ted_detect (
 
   always @(posedge clk_s22) begin
     start_s22  <= start_s21;
-    apply_s22  <= apply_s21;
     slot_s22   <= slot_s21;
     mode_s22   <= mode_s21;
     diff_i_s22 <= start_s21 ? {PZL_TED_DIFF_W{1'b0}} : diff_i_s21;
@@ -147,7 +139,6 @@ module pzl_ted_detect (
   // detector products
   reg valid_s23;
   reg start_s23;
-  reg apply_s23;
   reg [SLOT_W-1:0] slot_s23;
   reg [MODE_W-1:0] mode_s23;
   reg signed [PZL_TED_PROD_W-1:0] prod_i_s23;
@@ -173,7 +164,6 @@ module pzl_ted_detect (
 
   always @(posedge clk_s23) begin
     start_s23  <= start_s22;
-    apply_s23  <= apply_s22;
     slot_s23   <= slot_s22;
     mode_s23   <= mode_s22;
     prod_i_s23 <= diff_i_s22 * mid_i_s22;
@@ -187,6 +177,7 @@ module pzl_ted_detect (
   localparam [PZL_TED_U_LOW_W-1:0] U_HALF_MUM1 = 1 << (PZL_TED_U_SHIFT_MUM1 - 1);
 
   reg start_s24;
+  reg [SLOT_W-1:0] slot_s24;
   reg [MODE_W-1:0] mode_s24;
   reg [PZL_TED_U_CARRY_W-1:0] carry_s24;
   reg [PZL_TED_U_FRAC_W-1:0] frac_s24;
@@ -221,7 +212,6 @@ module pzl_ted_detect (
 
   always @(posedge clk_s24) begin
     start_s24  <= start_s23;
-    apply_s24  <= apply_s23;
     slot_s24   <= slot_s23;
     mode_s24   <= mode_s23;
     carry_s24  <= low_s23[PZL_TED_U_LOW_W-1:PZL_TED_U_SPLIT];

@@ -12,6 +12,8 @@ module pzl_ted_entry (
     itp_i,
     itp_q,
     ctx_shadow_cfg,
+    ctx_shadow_tloop,
+    ctx_shadow_tpull,
     ctx_direct_apply,
     ctx_tlock,
     ctx_rho_min,
@@ -32,6 +34,8 @@ module pzl_ted_entry (
     lock_on_s1,
     lock_off_s1,
     lock_avg_s1,
+    gains_s1,
+    tpull_s1,
     cordic_valid_s1,
     cordic_i_s1,
     cordic_q_s1,
@@ -51,9 +55,10 @@ module pzl_ted_entry (
   localparam REG_W = 32;
   localparam SAMPLE_W = 2 * PZL_DATA_W;
   localparam MODE_W = 2;
+  localparam GAINS_W = PZL_TED_GAINS_W;
+  localparam CONFIG_W = MODE_W + GAINS_W + PZL_TPULL_W;
   localparam CORR_STEPS = (PZL_TED_CORR_SPAN + NUM_CARRIERS - 1) / NUM_CARRIERS;
   localparam [PZL_SCNT_W-1:0] CORR_OFFSET = CORR_STEPS[PZL_SCNT_W-1:0];
-  localparam [MODE_W-1:0] MODE_RESET = PZL_CFG_RESET[PZL_CFG_MU_LSB+:MODE_W];
   localparam [NUM_CARRIERS-1:0] ONE_HOT_BASE = {{(NUM_CARRIERS - 1) {1'b0}}, 1'b1};
 
   input wire clk;
@@ -70,12 +75,14 @@ module pzl_ted_entry (
   input wire signed [PZL_DATA_W-1:0] itp_i;
   input wire signed [PZL_DATA_W-1:0] itp_q;
 
-  // only the MU field of CFG and the low half of RHO_MIN are read here
+  // only the MU field of CFG, the gain fields of TLOOP and the low half of RHO_MIN are read here
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [REG_W*NUM_CARRIERS-1:0] ctx_shadow_cfg;
+  input wire [REG_W*NUM_CARRIERS-1:0] ctx_shadow_tloop;
   input wire [REG_W-1:0] ctx_tlock;
   input wire [REG_W-1:0] ctx_rho_min;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [PZL_TPULL_W*NUM_CARRIERS-1:0] ctx_shadow_tpull;
   input wire [NUM_CARRIERS-1:0] ctx_direct_apply;
 
   output wire ted_applied_valid;
@@ -97,6 +104,8 @@ module pzl_ted_entry (
   output reg [PZL_TED_THR_W-1:0] lock_on_s1;
   output reg [PZL_TED_THR_W-1:0] lock_off_s1;
   output reg [PZL_TED_AVG_W-1:0] lock_avg_s1;
+  output reg [GAINS_W-1:0] gains_s1;
+  output reg [PZL_TPULL_W-1:0] tpull_s1;
 
   output reg cordic_valid_s1;
   output reg signed [PZL_DATA_W-1:0] cordic_i_s1;
@@ -107,28 +116,62 @@ module pzl_ted_entry (
   output reg [PZL_TED_RHO_W-1:0] recip_rho_s1;
   output reg direct_valid_s1;
 
-  integer carrier;
+  // active configuration, read one cycle ahead with the slot of the next token
+  wire token_load;
+  wire load_valid;
+  wire [SLOT_W-1:0] load_slot;
+  // owed rows are only watched by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_CARRIERS-1:0] config_owed;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // active MU, read one cycle ahead with the slot of the next token
-  reg [MODE_W-1:0] active_mode[0:NUM_CARRIERS-1];
-  reg [MODE_W-1:0] mode_read;
-
-  wire clk_pre;
-
-  pzl_clock_gate u_gate_pre (
-      .clk        (clk),
-      .enable     (itp_pre_valid),
-      .test_enable(1'b0),
-      .gated_clk  (clk_pre)
+  pzl_cfg_load #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_cfg_load (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctx_direct_apply(ctx_direct_apply),
+      .pre_valid       (itp_pre_valid),
+      .pre_slot        (itp_pre_slot),
+      .token_valid     (itp_valid),
+      .token_slot      (itp_slot),
+      .token_apply     (itp_apply & itp_ontime),
+      .token_load      (token_load),
+      .load_valid      (load_valid),
+      .load_slot       (load_slot),
+      .owed            (config_owed)
   );
 
-  always @(posedge clk_pre) begin
-    mode_read <= active_mode[itp_pre_slot];
-  end
+  // load_slot is the token's own slot whenever a token is present
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REG_W-1:0] shadow_cfg_reg = ctx_shadow_cfg[load_slot*REG_W+:REG_W];
+  wire [REG_W-1:0] shadow_tloop_reg = ctx_shadow_tloop[load_slot*REG_W+:REG_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CONFIG_W-1:0] shadow_config = {
+    shadow_cfg_reg[PZL_CFG_MU_LSB+:MODE_W],
+    shadow_tloop_reg[PZL_GAIN_KI_SHIFT_LSB+:PZL_GAIN_SHIFT_W],
+    shadow_tloop_reg[PZL_GAIN_KI_MANT_LSB+:PZL_GAIN_MANT_W],
+    shadow_tloop_reg[PZL_GAIN_KP_SHIFT_LSB+:PZL_GAIN_SHIFT_W],
+    shadow_tloop_reg[PZL_GAIN_KP_MANT_LSB+:PZL_GAIN_MANT_W],
+    ctx_shadow_tpull[load_slot*PZL_TPULL_W+:PZL_TPULL_W]
+  };
+  wire [CONFIG_W-1:0] config_read;
 
-  // a marked token takes its carrier's shadow MU
-  wire [MODE_W-1:0] shadow_mode = ctx_shadow_cfg[itp_slot*REG_W+PZL_CFG_MU_LSB+:MODE_W];
-  wire [MODE_W-1:0] mode_field = itp_apply ? shadow_mode : mode_read;
+  pzl_ram_1r1w #(
+      .WIDTH(CONFIG_W),
+      .DEPTH(NUM_CARRIERS)
+  ) u_config_ram (
+      .clk    (clk),
+      .rd_en  (itp_pre_valid),
+      .rd_addr(itp_pre_slot),
+      .rd_data(config_read),
+      .wr_en  (load_valid),
+      .wr_addr(load_slot),
+      .wr_data(shadow_config)
+  );
+
+  wire [CONFIG_W-1:0] config_field = token_load ? shadow_config : config_read;
+  wire [MODE_W-1:0] mode_field = config_field[CONFIG_W-1-:MODE_W];
 
   // input register
   reg valid_s0;
@@ -137,6 +180,8 @@ module pzl_ted_entry (
   reg apply_s0;
   reg [SLOT_W-1:0] slot_s0;
   reg [MODE_W-1:0] mode_field_s0;
+  reg [GAINS_W-1:0] gains_s0;
+  reg [PZL_TPULL_W-1:0] tpull_s0;
   reg [PZL_SCNT_W-1:0] scnt_s0;
   reg signed [PZL_DATA_W-1:0] i_s0;
   reg signed [PZL_DATA_W-1:0] q_s0;
@@ -168,18 +213,19 @@ module pzl_ted_entry (
 
   always @(posedge clk_s0) begin
     mode_field_s0 <= mode_field;
+    gains_s0      <= config_field[PZL_TPULL_W+:GAINS_W];
+    tpull_s0      <= config_field[PZL_TPULL_W-1:0];
     scnt_s0       <= itp_scnt;
     i_s0          <= itp_i;
     q_s0          <= itp_q;
   end
 
-  // active MU rows and the first flag held over a mid interpolant
+  // first flag held over a mid interpolant
   reg [NUM_CARRIERS-1:0] restart;
 
   wire symbol_s0 = valid_s0 & ontime_s0;
   wire load_s0 = symbol_s0 & apply_s0;
   wire [NUM_CARRIERS-1:0] slot_select_s0 = ONE_HOT_BASE << slot_s0;
-  wire [NUM_CARRIERS-1:0] load_select_s0 = load_s0 ? slot_select_s0 : {NUM_CARRIERS{1'b0}};
   wire [NUM_CARRIERS-1:0] token_select_s0 = valid_s0 ? slot_select_s0 : {NUM_CARRIERS{1'b0}};
   wire restart_set_s0 = valid_s0 & first_s0 & ~ontime_s0;
   wire start_s0 = first_s0 | restart[slot_s0];
@@ -192,16 +238,7 @@ module pzl_ted_entry (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restart <= {NUM_CARRIERS{1'b0}};
-      for (carrier = 0; carrier < NUM_CARRIERS; carrier = carrier + 1) begin
-        active_mode[carrier] <= MODE_RESET;
-      end
     end else begin
-      for (carrier = 0; carrier < NUM_CARRIERS; carrier = carrier + 1) begin
-        if (ctx_direct_apply[carrier] || load_select_s0[carrier]) begin
-          active_mode[carrier] <= ctx_shadow_cfg[carrier*REG_W+PZL_CFG_MU_LSB+:MODE_W];
-        end
-      end
-
       // a first flag on a mid interpolant moves to the next on-time one
       restart <= (restart & ~ctx_direct_apply & ~token_select_s0) | (restart_set_s0 ? slot_select_s0 : {NUM_CARRIERS{1'b0}});
     end
@@ -263,6 +300,8 @@ module pzl_ted_entry (
     lock_on_s1   <= ctx_tlock[PZL_LOCK_ON_LSB+:PZL_TED_THR_W];
     lock_off_s1  <= ctx_tlock[PZL_LOCK_OFF_LSB+:PZL_TED_THR_W];
     lock_avg_s1  <= ctx_tlock[PZL_LOCK_AVG_LSB+:PZL_TED_AVG_W];
+    gains_s1     <= gains_s0;
+    tpull_s1     <= tpull_s0;
   end
 
   // the interpolant that carries itp_first has no mid interpolant before it

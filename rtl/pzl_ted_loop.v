@@ -1,12 +1,9 @@
 module pzl_ted_loop (
     clk,
     rst_n,
-    ctx_shadow_tloop,
-    ctx_shadow_tpull,
-    ctx_direct_apply,
     valid_s24,
-    apply_s24,
-    slot_s24,
+    gains_s24,
+    tpull_s24,
     valid_s25,
     start_s25,
     slot_s25,
@@ -21,24 +18,14 @@ module pzl_ted_loop (
   parameter NUM_CARRIERS = 32;
 
   `include "pzl_defs.vh"
-  `include "pzl_unit_defaults.vh"
   `include "pzl_ted_defs.vh"
 
   localparam SLOT_W = $clog2(NUM_CARRIERS);
-  localparam REG_W = 32;
   localparam GAINS_W = PZL_TED_GAINS_W;
   localparam GAIN_KP_MANT_LSB = 0;
   localparam GAIN_KP_SHIFT_LSB = GAIN_KP_MANT_LSB + PZL_GAIN_MANT_W;
   localparam GAIN_KI_MANT_LSB = GAIN_KP_SHIFT_LSB + PZL_GAIN_SHIFT_W;
   localparam GAIN_KI_SHIFT_LSB = GAIN_KI_MANT_LSB + PZL_GAIN_MANT_W;
-  localparam [GAINS_W-1:0] GAINS_RESET = {
-    PZL_TLOOP_RESET[PZL_GAIN_KI_SHIFT_LSB+:PZL_GAIN_SHIFT_W],
-    PZL_TLOOP_RESET[PZL_GAIN_KI_MANT_LSB+:PZL_GAIN_MANT_W],
-    PZL_TLOOP_RESET[PZL_GAIN_KP_SHIFT_LSB+:PZL_GAIN_SHIFT_W],
-    PZL_TLOOP_RESET[PZL_GAIN_KP_MANT_LSB+:PZL_GAIN_MANT_W]
-  };
-  localparam [PZL_TPULL_W-1:0] TPULL_RESET = PZL_TPULL_RESET[PZL_TPULL_W-1:0];
-  localparam [NUM_CARRIERS-1:0] ONE_HOT_BASE = {{(NUM_CARRIERS - 1) {1'b0}}, 1'b1};
   localparam PROP_W = PZL_TED_GAIN_PROD_W + PZL_TED_KP_LEFT;
   localparam INC_EXT_W = PZL_TED_GAIN_PROD_W + PZL_TED_KI_LEFT;
   localparam TRUNC_W = INC_EXT_W - 1;
@@ -54,16 +41,9 @@ module pzl_ted_loop (
   input wire clk;
   input wire rst_n;
 
-  // reserved bits of TLOOP are dropped
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [REG_W*NUM_CARRIERS-1:0] ctx_shadow_tloop;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [PZL_TPULL_W*NUM_CARRIERS-1:0] ctx_shadow_tpull;
-  input wire [NUM_CARRIERS-1:0] ctx_direct_apply;
-
   input wire valid_s24;
-  input wire apply_s24;
-  input wire [SLOT_W-1:0] slot_s24;
+  input wire [GAINS_W-1:0] gains_s24;
+  input wire [PZL_TPULL_W-1:0] tpull_s24;
   input wire valid_s25;
   input wire start_s25;
   input wire [SLOT_W-1:0] slot_s25;
@@ -74,49 +54,6 @@ module pzl_ted_loop (
   output wire [SLOT_W-1:0] ted_corr_slot;
   output wire [PZL_STEP_W-1:0] ted_corr_value;
   output wire [PZL_SCNT_W-1:0] ted_corr_target;
-
-  integer carrier;
-
-  // active gains and pull range, read one stage ahead of the gain products
-  reg [GAINS_W-1:0] active_gains[0:NUM_CARRIERS-1];
-  reg [PZL_TPULL_W-1:0] active_tpull[0:NUM_CARRIERS-1];
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [REG_W-1:0] shadow_reg_s24 = ctx_shadow_tloop[slot_s24*REG_W+:REG_W];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [GAINS_W-1:0] shadow_gains_s24 = {
-    shadow_reg_s24[PZL_GAIN_KI_SHIFT_LSB+:PZL_GAIN_SHIFT_W],
-    shadow_reg_s24[PZL_GAIN_KI_MANT_LSB+:PZL_GAIN_MANT_W],
-    shadow_reg_s24[PZL_GAIN_KP_SHIFT_LSB+:PZL_GAIN_SHIFT_W],
-    shadow_reg_s24[PZL_GAIN_KP_MANT_LSB+:PZL_GAIN_MANT_W]
-  };
-  wire [PZL_TPULL_W-1:0] shadow_tpull_s24 = ctx_shadow_tpull[slot_s24*PZL_TPULL_W+:PZL_TPULL_W];
-
-  // a marked token loads its carrier's row from the shadow here and uses the shadow itself
-  wire [GAINS_W-1:0] gains_s24 = apply_s24 ? shadow_gains_s24 : active_gains[slot_s24];
-  wire [PZL_TPULL_W-1:0] tpull_s24 = apply_s24 ? shadow_tpull_s24 : active_tpull[slot_s24];
-  wire [NUM_CARRIERS-1:0] load_select_s24 = (valid_s24 & apply_s24) ? (ONE_HOT_BASE << slot_s24) : {NUM_CARRIERS{1'b0}};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (carrier = 0; carrier < NUM_CARRIERS; carrier = carrier + 1) begin
-        active_gains[carrier] <= GAINS_RESET;
-        active_tpull[carrier] <= TPULL_RESET;
-      end
-    end else begin
-      for (carrier = 0; carrier < NUM_CARRIERS; carrier = carrier + 1) begin
-        if (ctx_direct_apply[carrier] || load_select_s24[carrier]) begin
-          active_gains[carrier] <= {
-            ctx_shadow_tloop[carrier*REG_W+PZL_GAIN_KI_SHIFT_LSB+:PZL_GAIN_SHIFT_W],
-            ctx_shadow_tloop[carrier*REG_W+PZL_GAIN_KI_MANT_LSB+:PZL_GAIN_MANT_W],
-            ctx_shadow_tloop[carrier*REG_W+PZL_GAIN_KP_SHIFT_LSB+:PZL_GAIN_SHIFT_W],
-            ctx_shadow_tloop[carrier*REG_W+PZL_GAIN_KP_MANT_LSB+:PZL_GAIN_MANT_W]
-          };
-          active_tpull[carrier] <= ctx_shadow_tpull[carrier*PZL_TPULL_W+:PZL_TPULL_W];
-        end
-      end
-    end
-  end
 
   reg [PZL_GAIN_MANT_W-1:0] kp_mant_s25;
   reg [PZL_GAIN_SHIFT_W-1:0] kp_shift_s25;

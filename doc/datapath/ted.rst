@@ -84,10 +84,10 @@ Per-carrier state
      - 1
      - 0
      - Timing lock, exported on ``ted_lock[c]``
-   * - ``TLOOP``, ``TPULL``, ``MU``
-     - 26, 24, 2
+   * - ``CONFIG``
+     - 52
      - kept
-     - Active copy of the ``TLOOP`` fields, of ``TPULL`` and of ``CFG.MU``
+     - Active configuration: ``CFG.MU``, the ``TLOOP`` fields and ``TPULL``
 
 The first on-time interpolant after ``itp_first`` is the carrier's *first
 symbol*. It is processed with every state at its value on first. The
@@ -96,34 +96,37 @@ interpolant's ``MID`` is then 0. If ``itp_first`` arrives on a mid
 interpolant instead, that mid interpolant is stored and the next on-time
 interpolant is the first symbol and carries ``ted_first``.
 
-Reset sets ``LOCK`` to 0 and the active copy to the register reset values
-(``MU`` = 0, mu = 1). ``INTEG``, ``SP``, ``SD``, ``AGE`` and ``MID`` have no
-reset, because the first symbol never reads them. ``PREV`` reads as 0 until it
-is written after reset, which is its value in the model at power-up (see
-Storage). ``ctx_direct_apply[c]`` also clears ``LOCK`` of carrier ``c``, so a
-carrier that is enabled again does not show the lock of its previous run.
+Reset sets ``LOCK`` to 0, and ``ctx_direct_apply[c]`` clears ``LOCK`` of
+carrier ``c``, so a carrier that is enabled again does not show the lock of
+its previous run. ``CONFIG``, ``INTEG``, ``SP``, ``SD``, ``AGE`` and ``MID``
+have no reset. The first symbol never reads the loop and lock state, and
+``CONFIG`` is always loaded before a carrier's first token, because a
+carrier is disabled after reset and the commit that enables it is a direct
+apply. ``PREV`` reads as 0 until it is written after reset, which is its
+value in the model at power-up (see Storage).
 
 Configuration
 ~~~~~~~~~~~~~
 
-Every on-time interpolant uses the values of ``TLOOP``, ``TPULL`` and ``MU``
-that the active copy holds when it enters. An on-time interpolant with
-``itp_apply`` loads the active copy from ``ctx_shadow_tloop``,
-``ctx_shadow_tpull`` and the ``MU`` field of ``ctx_shadow_cfg`` and is itself
-processed with the new values. It reports the load with ``ted_applied_valid``
-in the cycle after its ``itp_valid``. ``ctx_direct_apply`` loads the flagged
-carriers at the clock edge that ends the cycle. Reserved bits of ``TLOOP`` are
-ignored.
+Every on-time interpolant uses the ``CONFIG`` row of its carrier as it stands
+when the interpolant enters. The row is read in the cycle before
+``itp_valid`` with ``itp_pre_slot``, and ``MU``, the gains and ``TPULL`` then
+travel with the token to the stages that use them. An on-time interpolant
+with ``itp_apply`` takes the fields from ``ctx_shadow_cfg``,
+``ctx_shadow_tloop`` and ``ctx_shadow_tpull`` instead, writes them into its
+row in the cycle of its ``itp_valid`` and is itself processed with the new
+values. It reports the load with ``ted_applied_valid`` in the cycle after its
+``itp_valid``. Reserved bits of ``TLOOP`` are ignored.
 
-The fields are read where they are used. ``MU`` is read in the cycle before
-``itp_valid`` with ``itp_pre_slot``, or taken from the shadow in the cycle of
-``itp_valid`` for a marked interpolant. ``TLOOP`` and ``TPULL`` are read at
-s24, one stage ahead of the gain products, and a marked interpolant loads them
-from the shadow there. This equals a read at entry because of two rules of
-the commit scheme. A direct apply is only issued when no token of the carrier
-is in the pipeline, and the shadows of a carrier are held from the commit
-until its marked symbol has reached the output FIFO, which is long after
-s24. ``pzl_ted_config_checker`` asserts both.
+``ctx_direct_apply[c]`` marks carrier ``c`` as owing a load in
+``pzl_cfg_load``. The row is written from the shadows by the carrier's next
+interpolant, mid or on-time, or in an earlier cycle without ``itp_valid`` in
+which the slot position is ``c`` and ``itp_pre_slot`` does not announce
+``c``. An on-time interpolant that finds its carrier owing takes the shadow
+fields like a marked one but produces no apply report. A direct apply is
+only issued when no token of the carrier is in the pipeline, and the commit
+stays pending, so the shadows are held, until the owed row has been written.
+The result is therefore the same as a load at the direct apply.
 
 The global registers ``TLOCK`` and ``RHO_MIN`` are sampled for each on-time
 interpolant in the cycle after its ``itp_valid`` and travel with it. Bits
@@ -579,12 +582,23 @@ slot of the stage before, and no read needs a bypass.
      - s27
      - s30
      - 3 of ``2N - 2``
+   * - ``u_config_ram``
+     - ``CONFIG``
+     - 52
+     - s-2
+     - s-1
+     - see Configuration
 
 The spacing column gives the cycles from the read to the write of one token
 against the budget. ``pzl_ted_rmw_checker`` asserts for each array that the
 write of a carrier's word lands before the next read of that word is issued.
-Every array stays below 4,096 bits in both builds and is therefore built as
-gated flop rows.
+Every array stays below 4,096 bits in both builds (``u_config_ram`` is
+8 x 52 and 32 x 52 bits) and is therefore built as gated flop rows. Stage
+``s-1`` is the cycle of ``itp_valid``. ``u_config_ram`` is written there and
+read one cycle earlier, and ``pzl_cfg_load`` never writes the row that is
+read in the same cycle. ``pzl_ted_config_checker`` asserts this, and
+``pzl_ted_owed_checker`` asserts that no owed row is left when the commit of
+its carrier stops pending.
 
 ``PREV`` has a valid bit per carrier in flops. Reset and ``itp_first`` at s0
 clear it, and the write at s21 sets it. While it is clear, ``PREV`` reads as 0.
@@ -609,18 +623,12 @@ The following per-carrier values are flop rows:
    * - First on mid
      - 1
      - A direct apply clears several rows at once
-   * - ``MU``
-     - 2
-     - Active copy, loaded by direct apply
-   * - ``TLOOP``, ``TPULL``
-     - 26, 24
-     - Active copy, loaded by direct apply
+   * - Owed load
+     - 1
+     - Set by direct apply for several carriers at once, in ``pzl_cfg_load``
 
-A direct apply loads every flagged carrier at one clock edge, and several
-carriers can be flagged in the same cycle. An array with one write port
-cannot take these loads, and a later load from the shadow would take shadow
-writes made after the direct apply, so the active copy stays in flop rows.
-Its rows are read only at the two points above.
+The gains and ``TPULL`` (50 bits) are carried from the entry register through
+the normalizer stages to s24, where the loop filter registers them.
 
 Registers
 ~~~~~~~~~

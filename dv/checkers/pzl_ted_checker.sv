@@ -262,29 +262,24 @@ module pzl_ted_config_checker #(
     input logic clk,
     input logic rst_n,
     input logic entry_valid,
-    input logic entry_apply,
     input logic [$clog2(NUM_CARRIERS)-1:0] entry_slot,
     input logic exit_valid,
-    input logic exit_apply,
     input logic [$clog2(NUM_CARRIERS)-1:0] exit_slot,
     input logic [NUM_CARRIERS-1:0] ctx_direct_apply,
-    input logic [32*NUM_CARRIERS-1:0] ctx_shadow_cfg,
-    input logic [32*NUM_CARRIERS-1:0] ctx_shadow_tloop,
-    input logic [24*NUM_CARRIERS-1:0] ctx_shadow_tpull
+    input logic config_rd_en,
+    input logic [$clog2(NUM_CARRIERS)-1:0] config_rd_addr,
+    input logic config_wr_en,
+    input logic [$clog2(NUM_CARRIERS)-1:0] config_wr_addr
 );
-
-  `include "pzl_defs.vh"
 
   localparam SLOT_W = $clog2(NUM_CARRIERS);
   localparam COUNT_W = 4;
 
-  // on-time tokens of each carrier between entry and the gains read, and marked ones among them
+  // on-time tokens of each carrier between entry and the correction
   logic [COUNT_W-1:0] in_flight[NUM_CARRIERS];
-  logic [NUM_CARRIERS-1:0] marked;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      marked <= '0;
       for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
         in_flight[carrier] <= '0;
       end
@@ -295,16 +290,10 @@ module pzl_ted_config_checker #(
         enter = entry_valid && entry_slot == SLOT_W'(carrier);
         leave = exit_valid && exit_slot == SLOT_W'(carrier);
         in_flight[carrier] <= in_flight[carrier] + COUNT_W'(enter) - COUNT_W'(leave);
-        if (enter && entry_apply) begin
-          marked[carrier] <= 1'b1;
-        end else if (leave && exit_apply) begin
-          marked[carrier] <= 1'b0;
-        end
       end
     end
   end
 
-  // the gains are read late, which equals a read at entry only under these two rules
   for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_carrier
     property no_direct_apply_inside;
       @(posedge clk) disable iff (!rst_n)
@@ -312,15 +301,35 @@ module pzl_ted_config_checker #(
     endproperty
     assert property (no_direct_apply_inside)
     else $error("pzl_ted: direct apply of carrier %0d with an on-time token inside", carrier);
+  end
 
-    property shadow_held_for_marked;
+  // tile rule of the active configuration array
+  property config_row_not_read_and_written;
+    @(posedge clk) disable iff (!rst_n)
+      config_rd_en && config_wr_en |-> config_rd_addr != config_wr_addr;
+  endproperty
+  assert property (config_row_not_read_and_written)
+  else $error("pzl_ted: active configuration row %0d read and written in one cycle", config_wr_addr);
+
+endmodule
+
+module pzl_ted_owed_checker #(
+    parameter NUM_CARRIERS = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_CARRIERS-1:0] ctx_pending,
+    input logic [NUM_CARRIERS-1:0] owed
+);
+
+  // the commit stays pending until every owed row is written
+  for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_carrier
+    property owed_load_before_pending_falls;
       @(posedge clk) disable iff (!rst_n)
-        marked[carrier] |-> $stable(ctx_shadow_tloop[carrier*32+:32])
-            && $stable(ctx_shadow_tpull[carrier*24+:24])
-            && $stable(ctx_shadow_cfg[carrier*32+PZL_CFG_MU_LSB+:2]);
+        $fell(ctx_pending[carrier]) |-> !owed[carrier];
     endproperty
-    assert property (shadow_held_for_marked)
-    else $error("pzl_ted: shadow of carrier %0d changed while its marked token is inside", carrier);
+    assert property (owed_load_before_pending_falls)
+    else $error("pzl_ted: commit of carrier %0d cleared with its active configuration still owed", carrier);
   end
 
 endmodule
@@ -484,34 +493,27 @@ bind pzl_ted_loop pzl_ted_rmw_checker #(
     .wr_slot    (u_integ_ram.wr_addr)
 );
 
-// the active MU is read one cycle ahead of itp_valid and a marked token writes its row at s0
-bind pzl_ted_entry pzl_ted_rmw_checker #(
-    .NUM_CARRIERS(NUM_CARRIERS),
-    .NAME        ("active MU")
-) u_pzl_ted_rmw_mode (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .rd_valid   (itp_pre_valid),
-    .rd_slot    (itp_pre_slot),
-    .owner_valid(itp_valid && itp_ontime && itp_apply),
-    .owner_slot (itp_slot),
-    .wr_valid   (load_s0),
-    .wr_slot    (slot_s0)
-);
-
 bind pzl_ted pzl_ted_config_checker #(
     .NUM_CARRIERS(NUM_CARRIERS)
 ) u_pzl_ted_config_checker (
     .clk             (clk),
     .rst_n           (rst_n),
     .entry_valid     (itp_valid && itp_ontime),
-    .entry_apply     (itp_apply),
     .entry_slot      (itp_slot),
-    .exit_valid      (valid_s24),
-    .exit_apply      (apply_s24),
-    .exit_slot       (slot_s24),
+    .exit_valid      (ted_corr_valid),
+    .exit_slot       (ted_corr_slot),
     .ctx_direct_apply(ctx_direct_apply),
-    .ctx_shadow_cfg  (ctx_shadow_cfg),
-    .ctx_shadow_tloop(ctx_shadow_tloop),
-    .ctx_shadow_tpull(ctx_shadow_tpull)
+    .config_rd_en    (u_entry.u_config_ram.rd_en),
+    .config_rd_addr  (u_entry.u_config_ram.rd_addr),
+    .config_wr_en    (u_entry.u_config_ram.wr_en),
+    .config_wr_addr  (u_entry.u_config_ram.wr_addr)
+);
+
+bind pzl_demod pzl_ted_owed_checker #(
+    .NUM_CARRIERS(NUM_CARRIERS)
+) u_pzl_ted_owed_checker (
+    .clk        (clk),
+    .rst_n      (rst_n_sync),
+    .ctx_pending(ctx_pending),
+    .owed       (u_ted.u_entry.config_owed)
 );

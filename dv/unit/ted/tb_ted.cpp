@@ -316,6 +316,8 @@ int main(int argc, char** argv) {
         shadow_cfg[slot] = random_cfg();
       }
       direct_mask |= 1ull << slot;
+      // the commit stays pending while the owed row may still be loaded
+      apply_inside_until[slot] = cycle + 2 * kCarriers + 1;
       stim.running = true;
       stim.first_due = true;
       stim.first_on_mid = chance(0.15);

@@ -4,6 +4,7 @@ TED_TEST_CARRIERS := 8 32
 TED_TEST_SOURCES := \
 	rtl/pzl_clock_gate.v \
 	rtl/pzl_ram_1r1w.v \
+	rtl/pzl_cfg_load.v \
 	rtl/pzl_cordic.v \
 	rtl/pzl_ted_norm_recip.v \
 	rtl/pzl_ted_lock.v \
