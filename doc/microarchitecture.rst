@@ -280,7 +280,8 @@ The flat vector widths use ``N = NUM_CARRIERS`` and ``S = SLOT_W``.
      - in
      - As above
    * - ``ctx_shadow_cfg``, ``ctx_shadow_tloop[32N-1:0]``,
-       ``ctx_shadow_tpull[24N-1:0]``, ``ctx_direct_apply``
+       ``ctx_shadow_tpull[24N-1:0]``, ``ctx_shadow_step[32N-1:0]``,
+       ``ctx_direct_apply``
      - in
      - Configuration
    * - ``ctx_tlock[31:0]``, ``ctx_rho_min[31:0]``

@@ -85,9 +85,10 @@ Per-carrier state
      - 0
      - Timing lock, exported on ``ted_lock[c]``
    * - ``CONFIG``
-     - 52
+     - 62
      - kept
-     - Active configuration: ``CFG.MU``, the ``TLOOP`` fields and ``TPULL``
+     - Active configuration: ``CFG.MU``, the ``TLOOP`` fields, ``TPULL`` and
+       the ratio ``G`` from ``STEP``
 
 The first on-time interpolant after ``itp_first`` is the carrier's *first
 symbol*. It is processed with every state at its value on first. The
@@ -113,10 +114,20 @@ when the interpolant enters. The row is read in the cycle before
 ``itp_valid`` with ``itp_pre_slot``, and ``MU``, the gains and ``TPULL`` then
 travel with the token to the stages that use them. An on-time interpolant
 with ``itp_apply`` takes the fields from ``ctx_shadow_cfg``,
-``ctx_shadow_tloop`` and ``ctx_shadow_tpull`` instead, writes them into its
-row in the cycle of its ``itp_valid`` and is itself processed with the new
-values. It reports the load with ``ted_applied_valid`` in the cycle after its
-``itp_valid``. Reserved bits of ``TLOOP`` are ignored.
+``ctx_shadow_tloop``, ``ctx_shadow_tpull`` and ``ctx_shadow_step`` instead,
+writes them into its row in the cycle of its ``itp_valid`` and is itself
+processed with the new values. It reports the load with ``ted_applied_valid`` in the cycle after its
+``itp_valid``. Reserved bits of ``TLOOP`` are ignored. The ratio ``G`` is
+formed from the shadow ``STEP``, read as a 32-bit unsigned integer, when the
+row is loaded:
+
+``G = floor((STEP + 2^22) / 2^23)``, 10 bits unsigned
+
+so ``G`` = 256 for ``STEP`` = 2.0 (4 samples per symbol) and ``G`` is at most
+512.
+
+The interpolator loads its own ``STEP`` at the same marked interpolant, so
+``G`` always belongs to the nominal step that the carrier runs with.
 
 ``ctx_direct_apply[c]`` marks carrier ``c`` as owing a load in
 ``pzl_cfg_load``. The row is written from the shadows by the carrier's next
@@ -303,7 +314,10 @@ Loop filter
 
 ``TLOOP`` holds the proportional gain ``Kp = KP_MANT * 2^-(KP_SHIFT + 8)`` and
 the integral gain ``Ki = KI_MANT * 2^-(KI_SHIFT + 8)``, both in input samples
-per unit of ``u * 2^-13``. ``TPULL`` is the integrator range in Q2.30.
+per unit of ``u * 2^-13`` for a carrier at 4 samples per symbol. Both gains
+are multiplied by ``G / 256``, which is ``STEP / 2`` to within 1/512, so the
+loop bandwidth does not depend on the ratio (see Gain setting). ``TPULL`` is
+the integrator range in Q2.30.
 
 .. list-table::
    :header-rows: 1
@@ -313,20 +327,28 @@ per unit of ``u * 2^-13``. ``TPULL`` is the integrator range in Q2.30.
      - Definition
      - Width
      - Scale
+   * - ``kp``
+     - ``KP_MANT * G``
+     - 17, unsigned
+     - 
+   * - ``ki``
+     - ``KI_MANT * G``
+     - 17, unsigned
+     - 
    * - ``ap``
-     - ``u * KP_MANT``
-     - 26
+     - ``u * kp``
+     - 36
      - 
    * - ``ai``
-     - ``u * KI_MANT``
-     - 26
+     - ``u * ki``
+     - 36
      - 
    * - ``prop``
-     - ``sat_32(floor(ap * 2^(9 - KP_SHIFT)))``
+     - ``sat_32(floor(ap * 2^(1 - KP_SHIFT)))``
      - 32
      - ``2^-30``
    * - ``inc``
-     - ``sat_31(floor(ai * 2^(14 - KI_SHIFT) + 1/2))``
+     - ``sat_31(floor(ai * 2^(6 - KI_SHIFT) + 1/2))``
      - 31
      - ``2^-35``
    * - ``corr``
@@ -338,9 +360,11 @@ per unit of ``u * 2^-13``. ``TPULL`` is the integrator range in Q2.30.
      - 30
      - ``2^-35``
 
-For ``KI_SHIFT`` up to 14 the product in ``inc`` is exact and the half is
-dropped by the floor. ``corr`` uses the integrator before the update. It is
-sent as ``ted_corr_value``, and the interpolator adds it to ``STEP`` for every
+``kp`` and ``ki`` fit 17 bits because ``G`` is at most 512. With ``G`` = 256
+every value equals the unscaled filter ``prop = floor(u * KP_MANT * 2^(9 -
+KP_SHIFT))``. For ``KI_SHIFT`` up to 6 the product in ``inc`` is exact and the
+half is dropped by the floor. ``corr`` uses the integrator before the update.
+It is sent as ``ted_corr_value``, and the interpolator adds it to ``STEP`` for every
 interpolant until the next correction, so a positive correction lengthens the
 interpolant period and makes the following interpolants later.
 
@@ -355,20 +379,23 @@ Gain setting
 ~~~~~~~~~~~~
 
 The loop is a second-order loop in which the correction acts on two
-interpolant periods per symbol. With ``Kd`` the slope of ``E[u] * 2^-13``
-per input sample of timing error, the gains for loop bandwidth ``BLT``
-(normalized to the symbol rate) and damping ``zeta`` are
+interpolant periods per symbol. The slope of ``E[u] * 2^-13`` per input
+sample of timing error is ``S' / sps``, where ``sps`` is the number of input
+samples per symbol (2 ``STEP``). Because the gains are scaled by ``G / 256``
+(``sps / 4``), the programmed gains for loop bandwidth ``BLT`` (normalized to
+the symbol rate) and damping ``zeta`` are those of 4 samples per symbol at
+every ratio:
 
 ``theta = BLT / (zeta + 1 / (4 zeta))``
 
-``Kp = 4 zeta theta / (2 Kd (1 + 2 zeta theta + theta^2))``
+``Kp = 8 zeta theta / (S' (1 + 2 zeta theta + theta^2))``
 
-``Ki = 4 theta^2 / (2 Kd (1 + 2 zeta theta + theta^2))``
+``Ki = 8 theta^2 / (S' (1 + 2 zeta theta + theta^2))``
 
-and ``Kd = S * (A / A_NOM)^(1 + mu) / sps``, where ``A`` is the actual
-amplitude of a unit-energy constellation after the matched filter of the
-same set, ``sps`` is the number of input samples per symbol (2 ``STEP``) and
-``S`` is the slope per symbol at ``A_NOM``. Under mu = -1 the slope does not
+with ``S' = S * (A / A_NOM)^(1 + mu)``, where ``A`` is the actual amplitude
+of a unit-energy constellation after the matched filter of the same set and
+``S`` is the slope per symbol at ``A_NOM``. The rounding of ``G`` changes the
+gains by at most 0.4%, at ``STEP`` = 1.0. Under mu = -1 the slope does not
 depend on the level as long as the samples stay above the clamp. ``S``
 depends on mu, the roll-off and, for the modified detectors, the
 constellation:
@@ -423,18 +450,18 @@ constellation:
 The values for mu = 0 and -1 include the extra detector shifts and come from
 the mean of ``u`` over random noise-free symbols at timing offsets of
 +-0.01 symbol, so their last digit is uncertain. Over ``BLT`` from 1e-4 to
-1e-2 at 2.2 to 4 samples per symbol and ``zeta`` = 0.707, ``Kp`` lies
-between 2.7e-4 and 0.38 (``KP_SHIFT`` 1 to 11) and ``Ki`` between 3.6e-8 and
-5.1e-3 (``KI_SHIFT`` 7 to 24), with the mantissa chosen in ``[128, 255]``.
-Quantization of the integrator adds no measurable jitter in this range,
-because even the smallest ``inc`` per unit of ``u`` is more than a thousand
-``INTEG`` steps.
+1e-2 and ``zeta`` = 0.707, ``Kp`` lies between 4.9e-4 and 0.38 (``KP_SHIFT``
+1 to 10) and ``Ki`` between 6.6e-8 and 5.1e-3 (``KI_SHIFT`` 7 to 23), with the
+mantissa chosen in ``[128, 255]``. Quantization of the integrator adds no
+measurable jitter in this range, because even the smallest ``inc`` per unit
+of ``u``, at 2.2 samples per symbol, is more than a thousand ``INTEG``
+steps.
 
 The reset value of ``TLOOP`` is ``0x0FC3058F`` (``KP_MANT`` 143, ``KP_SHIFT`` 5,
 ``KI_MANT`` 195, ``KI_SHIFT`` 15), which gives ``BLT`` = 1e-3 and ``zeta`` =
-0.707 for the reset configuration (mu = 1, roll-off 0.10 at 4 samples per
-symbol). With QPSK the same value gives a bandwidth about 18% higher under
-mu = 0 and about 5% higher under mu = -1.
+0.707 for the reset configuration (mu = 1, roll-off 0.10) at every ratio.
+With QPSK the same value gives a bandwidth about 18% higher under mu = 0 and
+about 5% higher under mu = -1.
 
 Timing lock
 ~~~~~~~~~~~
@@ -584,7 +611,7 @@ slot of the stage before, and no read needs a bypass.
      - 3 of ``2N - 2``
    * - ``u_config_ram``
      - ``CONFIG``
-     - 52
+     - 62
      - s-2
      - s-1
      - see Configuration
@@ -593,7 +620,7 @@ The spacing column gives the cycles from the read to the write of one token
 against the budget. ``pzl_ted_rmw_checker`` asserts for each array that the
 write of a carrier's word lands before the next read of that word is issued.
 Every array stays below 4,096 bits in both builds (``u_config_ram`` is
-8 x 52 and 32 x 52 bits) and is therefore built as gated flop rows. Stage
+8 x 62 and 32 x 62 bits) and is therefore built as gated flop rows. Stage
 ``s-1`` is the cycle of ``itp_valid``. ``u_config_ram`` is written there and
 read one cycle earlier, and ``pzl_cfg_load`` never writes the row that is
 read in the same cycle. ``pzl_ted_config_checker`` asserts this, and
@@ -627,8 +654,9 @@ The following per-carrier values are flop rows:
      - 1
      - Set by direct apply for several carriers at once, in ``pzl_cfg_load``
 
-The gains and ``TPULL`` (50 bits) are carried from the entry register through
-the normalizer stages to s24, where the loop filter registers them.
+The gains, ``TPULL`` and ``G`` (60 bits) are carried from the entry register
+through the normalizer stages to s24, where the loop filter forms ``kp`` and
+``ki`` for its s25 register.
 
 Registers
 ~~~~~~~~~
