@@ -309,6 +309,7 @@ module pzl_demod #(
       .ctx_shadow_cfg   (ctx_shadow_cfg),
       .ctx_shadow_tloop (ctx_shadow_tloop),
       .ctx_shadow_tpull (ctx_shadow_tpull),
+      .ctx_shadow_step  (ctx_shadow_step),
       .ctx_direct_apply (ctx_direct_apply),
       .ctx_tlock        (ctx_tlock),
       .ctx_rho_min      (ctx_rho_min),

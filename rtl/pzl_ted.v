@@ -14,6 +14,7 @@ module pzl_ted (
     ctx_shadow_cfg,
     ctx_shadow_tloop,
     ctx_shadow_tpull,
+    ctx_shadow_step,
     ctx_direct_apply,
     ctx_tlock,
     ctx_rho_min,
@@ -45,7 +46,7 @@ module pzl_ted (
   localparam SAMPLE_W = 2 * PZL_DATA_W;
   localparam MODE_W = 2;
   localparam GAINS_W = PZL_TED_GAINS_W;
-  localparam LOOP_CONFIG_W = GAINS_W + PZL_TPULL_W;
+  localparam LOOP_CONFIG_W = GAINS_W + PZL_TPULL_W + PZL_TED_RATIO_W;
   localparam NORM_W = 1 + SLOT_W + MODE_W + SAMPLE_W + PZL_SCNT_W + LOOP_CONFIG_W;
 
   input wire clk;
@@ -67,6 +68,7 @@ module pzl_ted (
   input wire [REG_W*NUM_CARRIERS-1:0] ctx_shadow_tloop;
   input wire [REG_W-1:0] ctx_tlock;
   input wire [PZL_TPULL_W*NUM_CARRIERS-1:0] ctx_shadow_tpull;
+  input wire [REG_W*NUM_CARRIERS-1:0] ctx_shadow_step;
   input wire [NUM_CARRIERS-1:0] ctx_direct_apply;
 
   output wire ted_corr_valid;
@@ -108,6 +110,7 @@ module pzl_ted (
   wire [PZL_TED_AVG_W-1:0] lock_avg_s1;
   wire [GAINS_W-1:0] gains_s1;
   wire [PZL_TPULL_W-1:0] tpull_s1;
+  wire [PZL_TED_RATIO_W-1:0] ratio_s1;
   wire cordic_valid_s1;
   wire signed [PZL_DATA_W-1:0] cordic_i_s1;
   wire signed [PZL_DATA_W-1:0] cordic_q_s1;
@@ -135,6 +138,7 @@ module pzl_ted (
       .ctx_shadow_cfg   (ctx_shadow_cfg),
       .ctx_shadow_tloop (ctx_shadow_tloop),
       .ctx_shadow_tpull (ctx_shadow_tpull),
+      .ctx_shadow_step  (ctx_shadow_step),
       .ctx_direct_apply (ctx_direct_apply),
       .ctx_tlock        (ctx_tlock),
       .ctx_rho_min      (ctx_rho_min),
@@ -157,6 +161,7 @@ module pzl_ted (
       .lock_avg_s1      (lock_avg_s1),
       .gains_s1         (gains_s1),
       .tpull_s1         (tpull_s1),
+      .ratio_s1         (ratio_s1),
       .cordic_valid_s1  (cordic_valid_s1),
       .cordic_i_s1      (cordic_i_s1),
       .cordic_q_s1      (cordic_q_s1),
@@ -279,7 +284,7 @@ module pzl_ted (
   wire [NORM_W-1:0] norm_data[0:PZL_TED_NORM_STAGES-1];
 
   wire [NORM_W-1:0] norm_data_s1 = {
-    start_s1, slot_s1, mode_s1, mid_i_s1, mid_q_s1, target_s1, gains_s1, tpull_s1
+    start_s1, slot_s1, mode_s1, mid_i_s1, mid_q_s1, target_s1, gains_s1, tpull_s1, ratio_s1
   };
 
   always @(posedge clk or negedge rst_n) begin
@@ -393,8 +398,10 @@ module pzl_ted (
     end
   endgenerate
 
-  wire [GAINS_W-1:0] gains_s24 = loop_config_pipe[LOOP_CONFIG_STAGES][PZL_TPULL_W+:GAINS_W];
-  wire [PZL_TPULL_W-1:0] tpull_s24 = loop_config_pipe[LOOP_CONFIG_STAGES][PZL_TPULL_W-1:0];
+  wire [LOOP_CONFIG_W-1:0] loop_config_s24 = loop_config_pipe[LOOP_CONFIG_STAGES];
+  wire [GAINS_W-1:0] gains_s24 = loop_config_s24[PZL_TED_RATIO_W+PZL_TPULL_W+:GAINS_W];
+  wire [PZL_TPULL_W-1:0] tpull_s24 = loop_config_s24[PZL_TED_RATIO_W+:PZL_TPULL_W];
+  wire [PZL_TED_RATIO_W-1:0] ratio_s24 = loop_config_s24[PZL_TED_RATIO_W-1:0];
 
   // detector
   wire valid_s24;
@@ -439,6 +446,7 @@ module pzl_ted (
       .valid_s24       (valid_s24),
       .gains_s24       (gains_s24),
       .tpull_s24       (tpull_s24),
+      .ratio_s24       (ratio_s24),
       .valid_s25       (valid_s25),
       .start_s25       (start_s25),
       .slot_s25        (slot_s25),

@@ -14,6 +14,7 @@ module pzl_ted_entry (
     ctx_shadow_cfg,
     ctx_shadow_tloop,
     ctx_shadow_tpull,
+    ctx_shadow_step,
     ctx_direct_apply,
     ctx_tlock,
     ctx_rho_min,
@@ -36,6 +37,7 @@ module pzl_ted_entry (
     lock_avg_s1,
     gains_s1,
     tpull_s1,
+    ratio_s1,
     cordic_valid_s1,
     cordic_i_s1,
     cordic_q_s1,
@@ -56,7 +58,8 @@ module pzl_ted_entry (
   localparam SAMPLE_W = 2 * PZL_DATA_W;
   localparam MODE_W = 2;
   localparam GAINS_W = PZL_TED_GAINS_W;
-  localparam CONFIG_W = MODE_W + GAINS_W + PZL_TPULL_W;
+  localparam CONFIG_W = MODE_W + GAINS_W + PZL_TPULL_W + PZL_TED_RATIO_W;
+  localparam [REG_W:0] STEP_HALF = 1 << (PZL_TED_RATIO_SHIFT - 1);
   localparam CORR_STEPS = (PZL_TED_CORR_SPAN + NUM_CARRIERS - 1) / NUM_CARRIERS;
   localparam [PZL_SCNT_W-1:0] CORR_OFFSET = CORR_STEPS[PZL_SCNT_W-1:0];
   localparam [NUM_CARRIERS-1:0] ONE_HOT_BASE = {{(NUM_CARRIERS - 1) {1'b0}}, 1'b1};
@@ -83,6 +86,7 @@ module pzl_ted_entry (
   input wire [REG_W-1:0] ctx_rho_min;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [PZL_TPULL_W*NUM_CARRIERS-1:0] ctx_shadow_tpull;
+  input wire [REG_W*NUM_CARRIERS-1:0] ctx_shadow_step;
   input wire [NUM_CARRIERS-1:0] ctx_direct_apply;
 
   output wire ted_applied_valid;
@@ -106,6 +110,7 @@ module pzl_ted_entry (
   output reg [PZL_TED_AVG_W-1:0] lock_avg_s1;
   output reg [GAINS_W-1:0] gains_s1;
   output reg [PZL_TPULL_W-1:0] tpull_s1;
+  output reg [PZL_TED_RATIO_W-1:0] ratio_s1;
 
   output reg cordic_valid_s1;
   output reg signed [PZL_DATA_W-1:0] cordic_i_s1;
@@ -146,6 +151,7 @@ module pzl_ted_entry (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [REG_W-1:0] shadow_cfg_reg = ctx_shadow_cfg[load_slot*REG_W+:REG_W];
   wire [REG_W-1:0] shadow_tloop_reg = ctx_shadow_tloop[load_slot*REG_W+:REG_W];
+  wire [REG_W:0] shadow_step_rounded = {1'b0, ctx_shadow_step[load_slot*REG_W+:REG_W]} + STEP_HALF;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CONFIG_W-1:0] shadow_config = {
     shadow_cfg_reg[PZL_CFG_MU_LSB+:MODE_W],
@@ -153,7 +159,8 @@ module pzl_ted_entry (
     shadow_tloop_reg[PZL_GAIN_KI_MANT_LSB+:PZL_GAIN_MANT_W],
     shadow_tloop_reg[PZL_GAIN_KP_SHIFT_LSB+:PZL_GAIN_SHIFT_W],
     shadow_tloop_reg[PZL_GAIN_KP_MANT_LSB+:PZL_GAIN_MANT_W],
-    ctx_shadow_tpull[load_slot*PZL_TPULL_W+:PZL_TPULL_W]
+    ctx_shadow_tpull[load_slot*PZL_TPULL_W+:PZL_TPULL_W],
+    shadow_step_rounded[REG_W:PZL_TED_RATIO_SHIFT]
   };
   wire [CONFIG_W-1:0] config_read;
 
@@ -182,6 +189,7 @@ module pzl_ted_entry (
   reg [MODE_W-1:0] mode_field_s0;
   reg [GAINS_W-1:0] gains_s0;
   reg [PZL_TPULL_W-1:0] tpull_s0;
+  reg [PZL_TED_RATIO_W-1:0] ratio_s0;
   reg [PZL_SCNT_W-1:0] scnt_s0;
   reg signed [PZL_DATA_W-1:0] i_s0;
   reg signed [PZL_DATA_W-1:0] q_s0;
@@ -213,8 +221,9 @@ module pzl_ted_entry (
 
   always @(posedge clk_s0) begin
     mode_field_s0 <= mode_field;
-    gains_s0      <= config_field[PZL_TPULL_W+:GAINS_W];
-    tpull_s0      <= config_field[PZL_TPULL_W-1:0];
+    gains_s0      <= config_field[PZL_TED_RATIO_W+PZL_TPULL_W+:GAINS_W];
+    tpull_s0      <= config_field[PZL_TED_RATIO_W+:PZL_TPULL_W];
+    ratio_s0      <= config_field[PZL_TED_RATIO_W-1:0];
     scnt_s0       <= itp_scnt;
     i_s0          <= itp_i;
     q_s0          <= itp_q;
@@ -302,6 +311,7 @@ module pzl_ted_entry (
     lock_avg_s1  <= ctx_tlock[PZL_LOCK_AVG_LSB+:PZL_TED_AVG_W];
     gains_s1     <= gains_s0;
     tpull_s1     <= tpull_s0;
+    ratio_s1     <= ratio_s0;
   end
 
   // the interpolant that carries itp_first has no mid interpolant before it

@@ -4,6 +4,7 @@ module pzl_ted_loop (
     valid_s24,
     gains_s24,
     tpull_s24,
+    ratio_s24,
     valid_s25,
     start_s25,
     slot_s25,
@@ -44,6 +45,7 @@ module pzl_ted_loop (
   input wire valid_s24;
   input wire [GAINS_W-1:0] gains_s24;
   input wire [PZL_TPULL_W-1:0] tpull_s24;
+  input wire [PZL_TED_RATIO_W-1:0] ratio_s24;
   input wire valid_s25;
   input wire start_s25;
   input wire [SLOT_W-1:0] slot_s25;
@@ -55,9 +57,19 @@ module pzl_ted_loop (
   output wire [PZL_STEP_W-1:0] ted_corr_value;
   output wire [PZL_SCNT_W-1:0] ted_corr_target;
 
-  reg [PZL_GAIN_MANT_W-1:0] kp_mant_s25;
+  // gains scaled by the ratio, G <= 512 keeps both products within 17 bits
+  localparam RATIO_PROD_W = PZL_GAIN_MANT_W + PZL_TED_RATIO_W;
+
+  wire [PZL_GAIN_MANT_W-1:0] kp_mant_s24 = gains_s24[GAIN_KP_MANT_LSB+:PZL_GAIN_MANT_W];
+  wire [PZL_GAIN_MANT_W-1:0] ki_mant_s24 = gains_s24[GAIN_KI_MANT_LSB+:PZL_GAIN_MANT_W];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RATIO_PROD_W-1:0] kp_scaled_s24 = kp_mant_s24 * ratio_s24;
+  wire [RATIO_PROD_W-1:0] ki_scaled_s24 = ki_mant_s24 * ratio_s24;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [PZL_TED_SCALED_GAIN_W-1:0] kp_gain_s25;
   reg [PZL_GAIN_SHIFT_W-1:0] kp_shift_s25;
-  reg [PZL_GAIN_MANT_W-1:0] ki_mant_s25;
+  reg [PZL_TED_SCALED_GAIN_W-1:0] ki_gain_s25;
   reg [PZL_GAIN_SHIFT_W-1:0] ki_shift_s25;
   reg [PZL_TPULL_W-1:0] tpull_s25;
 
@@ -71,17 +83,21 @@ module pzl_ted_loop (
   );
 
   always @(posedge clk_s25) begin
-    kp_mant_s25  <= gains_s24[GAIN_KP_MANT_LSB+:PZL_GAIN_MANT_W];
+    kp_gain_s25  <= kp_scaled_s24[PZL_TED_SCALED_GAIN_W-1:0];
     kp_shift_s25 <= gains_s24[GAIN_KP_SHIFT_LSB+:PZL_GAIN_SHIFT_W];
-    ki_mant_s25  <= gains_s24[GAIN_KI_MANT_LSB+:PZL_GAIN_MANT_W];
+    ki_gain_s25  <= ki_scaled_s24[PZL_TED_SCALED_GAIN_W-1:0];
     ki_shift_s25 <= gains_s24[GAIN_KI_SHIFT_LSB+:PZL_GAIN_SHIFT_W];
     tpull_s25    <= tpull_s24;
   end
 
   // gain products
-  wire signed [PZL_TED_GAIN_PROD_W-1:0] u_wide_s25 = {{PZL_GAIN_MANT_W{u_s25[PZL_TED_U_W-1]}}, u_s25};
-  wire signed [PZL_TED_GAIN_PROD_W-1:0] kp_wide_s25 = {{PZL_TED_U_W{1'b0}}, kp_mant_s25};
-  wire signed [PZL_TED_GAIN_PROD_W-1:0] ki_wide_s25 = {{PZL_TED_U_W{1'b0}}, ki_mant_s25};
+  localparam GAIN_EXT_W = PZL_TED_GAIN_PROD_W - PZL_TED_SCALED_GAIN_W;
+
+  wire signed [PZL_TED_GAIN_PROD_W-1:0] u_wide_s25 = {
+    {(PZL_TED_GAIN_PROD_W - PZL_TED_U_W) {u_s25[PZL_TED_U_W-1]}}, u_s25
+  };
+  wire signed [PZL_TED_GAIN_PROD_W-1:0] kp_wide_s25 = {{GAIN_EXT_W{1'b0}}, kp_gain_s25};
+  wire signed [PZL_TED_GAIN_PROD_W-1:0] ki_wide_s25 = {{GAIN_EXT_W{1'b0}}, ki_gain_s25};
 
   reg valid_s26;
   reg start_s26;

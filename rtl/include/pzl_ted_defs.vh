@@ -45,11 +45,14 @@ localparam PZL_TED_U_LOW_W      = PZL_TED_U_SPLIT + PZL_TED_U_CARRY_W;
 localparam PZL_TED_U_SUM_W      = PZL_TED_U_HIGH_W + 2;
 localparam PZL_TED_U_WIDE_W     = PZL_TED_U_SUM_W + PZL_TED_U_FRAC_W;
 
-// loop filter
-localparam PZL_TED_GAINS_W     = 2 * (PZL_GAIN_MANT_W + PZL_GAIN_SHIFT_W);
-localparam PZL_TED_GAIN_PROD_W = PZL_TED_U_W + PZL_GAIN_MANT_W;
-localparam PZL_TED_KP_LEFT     = 9;
-localparam PZL_TED_KI_LEFT     = 15;
+// loop filter, gains scaled by G = round(STEP / 2^23)
+localparam PZL_TED_GAINS_W       = 2 * (PZL_GAIN_MANT_W + PZL_GAIN_SHIFT_W);
+localparam PZL_TED_RATIO_W       = 10;
+localparam PZL_TED_RATIO_SHIFT   = 23;
+localparam PZL_TED_SCALED_GAIN_W = 17;
+localparam PZL_TED_GAIN_PROD_W   = PZL_TED_U_W + PZL_TED_SCALED_GAIN_W + 1;
+localparam PZL_TED_KP_LEFT       = 1;
+localparam PZL_TED_KI_LEFT       = 7;
 localparam PZL_TED_CORR_W      = 32;
 localparam PZL_TED_INC_W       = 31;
 localparam PZL_TED_INTEG_W     = 30;

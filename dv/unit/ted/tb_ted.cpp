@@ -26,6 +26,7 @@ const int kCorrSteps = (48 + NUM_CARRIERS - 1) / NUM_CARRIERS;
 const int kDrainCycles = 192;
 const uint32_t kTloopReset = 0x0FC3058F;
 const uint32_t kTpullReset = 0x00418937;
+const uint32_t kStepReset = 0x80000000;
 const uint32_t kTlockReset = 0x000B2040;
 const uint32_t kCfgReset = 0x00000022;
 const uint32_t kRhoMinReset = 0x00000400;
@@ -134,6 +135,15 @@ uint32_t random_tpull() {
   return (uint32_t)random_bits(24);
 }
 
+uint32_t random_step() {
+  double pick = std::uniform_real_distribution<double>(0.0, 1.0)(rng);
+  if (pick < 0.2) return kStepReset;
+  if (pick < 0.35) return 0x46666666;
+  if (pick < 0.45) return chance(0.5) ? 0xFFFFFFFFu : 0xFFBFFFFFu;
+  if (pick < 0.55) return chance(0.5) ? 0x40000000u : 0x403FFFFFu;
+  return 0x40000000u + (uint32_t)(random_bits(32) % 0xC0000000u);
+}
+
 uint32_t random_cfg() {
   uint32_t field = (uint32_t)random_range(0, 3);
   return ((uint32_t)random_bits(8) & ~0x18u) | (field << 3);
@@ -229,7 +239,7 @@ int main(int argc, char** argv) {
   if (argc > 1) rng.seed(strtoull(argv[1], nullptr, 0));
 
   Vpzl_ted* dut = new Vpzl_ted;
-  ted_ref::Model model(kCarriers, kTloopReset, kTpullReset);
+  ted_ref::Model model(kCarriers, kTloopReset, kTpullReset, kStepReset);
   ted_ref::LockConfig lock_config;
   Coverage coverage;
 
@@ -237,6 +247,7 @@ int main(int argc, char** argv) {
   std::vector<uint32_t> shadow_tloop(kCarriers, kTloopReset);
   std::vector<uint32_t> shadow_tpull(kCarriers, kTpullReset);
   std::vector<uint32_t> shadow_cfg(kCarriers, kCfgReset);
+  std::vector<uint32_t> shadow_step(kCarriers, kStepReset);
   std::map<uint64_t, ExpectedNorm> expected_norm;
   uint32_t rho_min = kRhoMinReset;
   int last_mode = -1;
@@ -276,6 +287,7 @@ int main(int argc, char** argv) {
     set_field(dut->ctx_shadow_cfg, carrier * 32, 32, shadow_cfg[carrier]);
     set_field(dut->ctx_shadow_tloop, carrier * 32, 32, shadow_tloop[carrier]);
     set_field(dut->ctx_shadow_tpull, carrier * 24, 24, shadow_tpull[carrier]);
+    set_field(dut->ctx_shadow_step, carrier * 32, 32, shadow_step[carrier]);
   }
   dut->ctx_tlock = tlock;
   dut->ctx_rho_min = rho_min;
@@ -306,6 +318,7 @@ int main(int argc, char** argv) {
       shadow_tloop[carrier] = random_tloop();
       shadow_tpull[carrier] = random_tpull();
       if (chance(0.5)) shadow_cfg[carrier] = random_cfg();
+      if (chance(0.5)) shadow_step[carrier] = random_step();
     }
 
     // restart of an idle carrier with a direct apply
@@ -314,6 +327,7 @@ int main(int argc, char** argv) {
         shadow_tloop[slot] = random_tloop();
         shadow_tpull[slot] = random_tpull();
         shadow_cfg[slot] = random_cfg();
+        shadow_step[slot] = random_step();
       }
       direct_mask |= 1ull << slot;
       // the commit stays pending while the owed row may still be loaded
@@ -336,6 +350,7 @@ int main(int argc, char** argv) {
         shadow_tloop[slot] = random_tloop();
         shadow_tpull[slot] = random_tpull();
         if (chance(0.7)) shadow_cfg[slot] = random_cfg();
+        if (chance(0.5)) shadow_step[slot] = random_step();
         token.apply = true;
         apply_inside_until[slot] = cycle + kCorrLatency;
       }
@@ -367,6 +382,7 @@ int main(int argc, char** argv) {
       set_field(dut->ctx_shadow_tloop, carrier * 32, 32, shadow_tloop[carrier]);
       set_field(dut->ctx_shadow_tpull, carrier * 24, 24, shadow_tpull[carrier]);
       set_field(dut->ctx_shadow_cfg, carrier * 32, 32, shadow_cfg[carrier]);
+      set_field(dut->ctx_shadow_step, carrier * 32, 32, shadow_step[carrier]);
     }
     set_field_narrow(dut->ctx_direct_apply, 0, kCarriers, direct_mask);
     dut->ctx_tlock = tlock;
@@ -384,7 +400,7 @@ int main(int argc, char** argv) {
         ted_ref::Symbol symbol =
             model.ontime(previous.slot, previous.first, previous.apply, previous.i, previous.q,
                          shadow_tloop[previous.slot], shadow_tpull[previous.slot], shadow_cfg[previous.slot],
-                         rho_min, lock_config);
+                         shadow_step[previous.slot], rho_min, lock_config);
         uint64_t entry = cycle - 1;
         expected_norm[entry + kNormLatency] = {previous.slot, symbol.mode, previous.i, previous.q,
                                                symbol.norm_i, symbol.norm_q};
@@ -431,7 +447,8 @@ int main(int argc, char** argv) {
     for (int carrier = 0; carrier < kCarriers; ++carrier) {
       if ((direct_mask >> carrier) & 1) {
         if (model.carrier(carrier).mode != ted_ref::mode_of(shadow_cfg[carrier])) ++coverage.mode_changes_by_direct;
-        model.direct_apply(carrier, shadow_tloop[carrier], shadow_tpull[carrier], shadow_cfg[carrier]);
+        model.direct_apply(carrier, shadow_tloop[carrier], shadow_tpull[carrier], shadow_cfg[carrier],
+                           shadow_step[carrier]);
         lock_updates.insert({cycle + 1, {carrier, false}});
         ++coverage.direct_applies;
       }

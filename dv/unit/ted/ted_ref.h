@@ -119,13 +119,15 @@ struct Gains {
   int ki_mant = 0;
   int ki_shift = 0;
   int64_t tpull = 0;
+  int64_t ratio = 0;
 
-  void load(uint32_t tloop, uint32_t tpull_reg) {
+  void load(uint32_t tloop, uint32_t tpull_reg, uint32_t step) {
     kp_mant = tloop & 0xff;
     kp_shift = (tloop >> 8) & 0x1f;
     ki_mant = (tloop >> 16) & 0xff;
     ki_shift = (tloop >> 24) & 0x1f;
     tpull = tpull_reg & 0xffffff;
+    ratio = ((int64_t)step + (1 << 22)) >> 23;
   }
 };
 
@@ -174,16 +176,16 @@ struct Symbol {
 
 class Model {
  public:
-  explicit Model(int num_carriers, uint32_t tloop_reset, uint32_t tpull_reset)
+  explicit Model(int num_carriers, uint32_t tloop_reset, uint32_t tpull_reset, uint32_t step_reset)
       : carriers_(num_carriers) {
-    for (Carrier& carrier : carriers_) carrier.active.load(tloop_reset, tpull_reset);
+    for (Carrier& carrier : carriers_) carrier.active.load(tloop_reset, tpull_reset, step_reset);
   }
 
   Carrier& carrier(int index) { return carriers_[index]; }
 
-  void direct_apply(int index, uint32_t tloop, uint32_t tpull, uint32_t cfg) {
+  void direct_apply(int index, uint32_t tloop, uint32_t tpull, uint32_t cfg, uint32_t step) {
     Carrier& c = carriers_[index];
-    c.active.load(tloop, tpull);
+    c.active.load(tloop, tpull, step);
     c.mode = mode_of(cfg);
     c.lock = false;
     c.pending_first = false;
@@ -197,13 +199,14 @@ class Model {
   }
 
   Symbol ontime(int index, bool first, bool apply, int i, int q, uint32_t shadow_tloop,
-                uint32_t shadow_tpull, uint32_t shadow_cfg, uint32_t rho_min, const LockConfig& lock_config) {
+                uint32_t shadow_tpull, uint32_t shadow_cfg, uint32_t shadow_step, uint32_t rho_min,
+                const LockConfig& lock_config) {
     Carrier& c = carriers_[index];
     Symbol out;
     bool start = first || c.pending_first;
     c.pending_first = false;
     if (apply) {
-      c.active.load(shadow_tloop, shadow_tpull);
+      c.active.load(shadow_tloop, shadow_tpull, shadow_step);
       c.mode = mode_of(shadow_cfg);
     }
     const Gains& g = c.active;
@@ -224,11 +227,11 @@ class Model {
     int64_t u = sat(u_raw, 18);
 
     // loop filter
-    int64_t ap = u * g.kp_mant;
-    int64_t ai = u * g.ki_mant;
-    int64_t prop_raw = floor_pow2((wide)ap << 31, 22 + g.kp_shift);
+    int64_t ap = u * (g.kp_mant * g.ratio);
+    int64_t ai = u * (g.ki_mant * g.ratio);
+    int64_t prop_raw = floor_pow2((wide)ap << 31, 30 + g.kp_shift);
     int64_t prop = sat(prop_raw, 32);
-    int64_t inc_raw = floor_pow2(((wide)ai << 31) + ((wide)1 << (16 + g.ki_shift)), 17 + g.ki_shift);
+    int64_t inc_raw = floor_pow2(((wide)ai << 31) + ((wide)1 << (24 + g.ki_shift)), 25 + g.ki_shift);
     int64_t inc = sat(inc_raw, 31);
     int64_t integ = start ? 0 : c.integ;
     int64_t corr_raw = prop + floor_pow2(integ, 5);
