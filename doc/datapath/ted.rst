@@ -72,10 +72,10 @@ Per-carrier state
      - 31
      - 0
      - Lock detector power accumulator, unsigned
-   * - ``SD``
-     - 32
+   * - ``SA``
+     - 31
      - 0
-     - Lock detector difference accumulator, signed
+     - Lock detector deviation accumulator, unsigned
    * - ``AGE``
      - 16
      - 0
@@ -99,7 +99,7 @@ interpolant is the first symbol and carries ``ted_first``.
 
 Reset sets ``LOCK`` to 0, and ``ctx_direct_apply[c]`` clears ``LOCK`` of
 carrier ``c``, so a carrier that is enabled again does not show the lock of
-its previous run. ``CONFIG``, ``INTEG``, ``SP``, ``SD``, ``AGE`` and ``MID``
+its previous run. ``CONFIG``, ``INTEG``, ``SP``, ``SA``, ``AGE`` and ``MID``
 have no reset. The first symbol never reads the loop and lock state, and
 ``CONFIG`` is always loaded before a carrier's first token, because a
 carrier is disabled after reset and the commit that enables it is a direct
@@ -466,12 +466,16 @@ about 5% higher under mu = -1.
 Timing lock
 ~~~~~~~~~~~
 
-The lock detector compares the power of the on-time interpolants with that
-of the mid interpolants. For a raised cosine pulse the normalized difference
-has a mean of ``(alpha / 2) * Es / (Es + N)`` at the correct timing and the
-opposite sign at half a symbol off, so the thresholds must be set for the
-smallest roll-off in use. It uses the interpolants themselves, not
-``n(x)``. ``ON``, ``OFF`` and ``AVG`` are the ``TLOCK`` fields.
+The lock detector measures how far the power of the on-time interpolants
+spreads around its mean. With correct timing a PSK symbol has constant
+power and only noise spreads it. A timing error adds intersymbol
+interference, which spreads the power further, up to the spread of a
+Gaussian signal at half a symbol off. The normalized mean deviation
+``E|p - E[p]| / E[p]`` of the on-time power ``p`` has almost the same value
+for every roll-off, because the interference power at a given timing error
+changes little with the roll-off. The detector uses
+the interpolants themselves, not ``n(x)``, and does not use the mid
+interpolants. ``ON``, ``OFF`` and ``AVG`` are the ``TLOCK`` fields.
 
 .. list-table::
    :header-rows: 1
@@ -483,15 +487,18 @@ smallest roll-off in use. It uses the interpolants themselves, not
    * - ``vp``
      - ``floor((x_i^2 + x_q^2) / 2^16)``
      - 16, unsigned
-   * - ``vd``
-     - ``vp - floor((m_i^2 + m_q^2) / 2^16)``
-     - 17
+   * - ``m``
+     - ``min(floor(SP / 2^AVG), 2^17 - 1)``
+     - 17, unsigned
+   * - ``dev``
+     - ``min(|vp - m|, 65535)``
+     - 16, unsigned
    * - ``SP'``
      - ``SP - floor(SP / 2^AVG) + vp``
      - 31, unsigned
-   * - ``SD'``
-     - ``SD - floor(SD / 2^AVG) + vd``
-     - 32
+   * - ``SA'``
+     - ``SA - floor(SA / 2^AVG) + dev``
+     - 31, unsigned
    * - ``AGE'``
      - ``min(AGE + 1, 65535)``
      - 16, unsigned
@@ -499,32 +506,70 @@ smallest roll-off in use. It uses the interpolants themselves, not
      - ``SP' >= 2^(AVG + 3)``
      - 1
    * - ``rise``
-     - ``AGE' >= 2^AVG``, ``powered`` and ``1024 SD' >= ON * SP'``
+     - ``AGE' >= 2^AVG``, ``powered`` and ``SA' <= floor(ON * SP' / 2^8)``
      - 1
    * - ``fall``
-     - not ``powered``, or ``1024 SD' < OFF * SP'``
+     - not ``powered``, or ``SA' > floor(OFF * SP' / 2^8)``
      - 1
    * - ``LOCK'``
      - ``rise`` if ``LOCK`` is 0, else ``not fall``
      - 1
 
-The thresholds are in units of ``2^-10`` of the normalized difference, and
-``ON`` should exceed ``OFF`` for hysteresis. Lock cannot be declared before
-``2^AVG`` symbols have been averaged. ``powered`` asks for a mean ``vp`` of
-about 8 or more (an on-time magnitude of about ``A_NOM / 11``), because a
-carrier without signal has ``SD' = SP' = 0`` and would otherwise pass the
-threshold test. The per-symbol standard deviation of the normalized
-difference is about 0.9, and the accumulators average over about
-``2^(AVG+1)`` symbols.
+``m`` is the mean power before this symbol, so it is 0 on the first symbol
+and approaches the mean over about ``2^AVG`` symbols. ``SA' / SP'`` is then
+the normalized mean deviation, averaged over about ``2^(AVG+1)`` symbols, and
+``rise`` and ``fall`` compare it with ``ON`` and ``OFF`` in units of
+``2^-8``. A low value means good timing, so ``ON`` must be below ``OFF`` for
+hysteresis. Lock cannot be declared before ``2^AVG`` symbols have been
+averaged. ``powered`` asks for a mean ``vp`` of about 8 or more (an on-time
+magnitude of about ``A_NOM / 11``), because a carrier without signal has
+``SA' = SP' = 0`` and would otherwise pass the threshold test. The
+normalized mean deviation has these values for QPSK and 8-PSK at the
+timing error ``tau`` in symbols (roll-off 0.05 to 0.35, spread below 0.02):
 
-The reset value of ``TLOCK`` is ``0x000B2040`` (``ON`` = 64, ``OFF`` = 32,
-``AVG`` = 11). It declares lock from 2,048 symbols on, and the standard
-deviation of the average is then about 14 units, so ``ON`` lies 4.4
-standard deviations above a drifting timing (mean 0). At Es/N0 = 7 dB the
-mean is 149 units for roll-off 0.35 and 85 for roll-off 0.20. A smaller
-roll-off or Es/N0 needs a larger ``AVG``, for example ``0x000E0C18``
-(``ON`` = 24, ``OFF`` = 12, ``AVG`` = 14) for roll-off 0.10 at 5 dB
-(mean 38).
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 16 16 16 16
+
+   * - Es/N0
+     - ``tau`` = 0
+     - 0.1
+     - 0.2
+     - 0.3
+     - 0.5
+   * - 5 dB
+     - 0.51
+     - 0.53
+     - 0.57
+     - 0.63
+     - 0.69
+   * - 7 dB
+     - 0.44
+     - 0.46
+     - 0.52
+     - 0.59
+     - 0.68
+   * - 10 dB
+     - 0.33
+     - 0.37
+     - 0.46
+     - 0.56
+     - 0.66
+
+A carrier with noise only gives ``2 / e`` = 0.74. For 16-APSK the rings add
+their own spread, and the value with correct timing is about 0.49 at 10 dB
+and 0.45 at 13 dB. The per-symbol deviation has a standard deviation of
+about 0.35 of the mean power, so the average has a standard deviation of
+about ``0.35 / 2^((AVG+1)/2)``.
+
+The reset value of ``TLOCK`` is ``0x00098880`` (``ON`` = 128, ``OFF`` = 136,
+``AVG`` = 9), a threshold of 0.50 to lock and 0.53 to lose lock. At 7 dB
+``ON`` lies more than 5 standard deviations (0.011) above the value at
+correct timing, and lock is lost when the error grows beyond about 0.2
+symbol. Lock can be declared from 512 symbols on, and in practice after
+about 1,500, when ``m`` has settled. Below 7 dB, or for 16-APSK below
+10 dB, ``ON`` and ``OFF`` must be raised, for example to ``0x000A998C``
+(``ON`` = 140, ``OFF`` = 153, ``AVG`` = 10) at 5 dB.
 
 Outputs and timing
 ~~~~~~~~~~~~~~~~~~
@@ -592,8 +637,8 @@ slot of the stage before, and no read needs a bypass.
      - s0, mid
      - at least ``N``
    * - ``u_lock_ram``
-     - ``SP``, ``SD``, ``AGE``
-     - 79
+     - ``SP``, ``SA``, ``AGE``
+     - 78
      - s3
      - s7
      - 4 of ``2N - 2``
@@ -672,8 +717,8 @@ Registers
      - ``0x0FC3058F``
      - ``KP_MANT``, ``KP_SHIFT``, ``KI_MANT``, ``KI_SHIFT`` as above
    * - ``TLOCK``
-     - ``0x000B2040``
-     - ``ON``, ``OFF`` in ``2^-10``, ``AVG`` averaging shift 0 to 15
+     - ``0x00098880``
+     - ``ON``, ``OFF`` in ``2^-8``, ``AVG`` averaging shift 0 to 15
    * - ``RHO_MIN``
      - ``0x00000400``
      - ``[15:0]`` clamp of ``|x|^2`` for mu = -1, in units of ``2^12``
