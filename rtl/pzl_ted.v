@@ -185,8 +185,6 @@ module pzl_ted (
       .apply_s1        (apply_s1),
       .i_s1            (i_s1),
       .q_s1            (q_s1),
-      .mid_i_s1        (mid_i_s1),
-      .mid_q_s1        (mid_q_s1),
       .lock_on_s1      (lock_on_s1),
       .lock_off_s1     (lock_off_s1),
       .lock_avg_s1     (lock_avg_s1),

@@ -8,8 +8,6 @@ module pzl_ted_lock (
     apply_s1,
     i_s1,
     q_s1,
-    mid_i_s1,
-    mid_q_s1,
     lock_on_s1,
     lock_off_s1,
     lock_avg_s1,
@@ -34,7 +32,8 @@ module pzl_ted_lock (
   localparam SQUARE_W = 2 * PZL_DATA_W;
   localparam TOKEN_W = 2 + SLOT_W + 2 * PZL_DATA_W;
   localparam TOKEN_STAGES = 9;
-  localparam COMPARE_W = PZL_TED_SD_W + 1;
+  localparam MEAN_W = PZL_TED_VP_W + 1;
+  localparam DEV_DIFF_W = MEAN_W + 1;
   localparam [PZL_TED_AGE_W-1:0] AGE_MAX = {PZL_TED_AGE_W{1'b1}};
   localparam [NUM_CARRIERS-1:0] ONE_HOT_BASE = {{(NUM_CARRIERS - 1) {1'b0}}, 1'b1};
 
@@ -48,8 +47,6 @@ module pzl_ted_lock (
   input wire apply_s1;
   input wire signed [PZL_DATA_W-1:0] i_s1;
   input wire signed [PZL_DATA_W-1:0] q_s1;
-  input wire signed [PZL_DATA_W-1:0] mid_i_s1;
-  input wire signed [PZL_DATA_W-1:0] mid_q_s1;
   input wire [PZL_TED_THR_W-1:0] lock_on_s1;
   input wire [PZL_TED_THR_W-1:0] lock_off_s1;
   input wire [PZL_TED_AVG_W-1:0] lock_avg_s1;
@@ -128,8 +125,6 @@ module pzl_ted_lock (
   // squares
   reg [SQUARE_W-1:0] square_i_s2;
   reg [SQUARE_W-1:0] square_q_s2;
-  reg [SQUARE_W-1:0] square_mid_i_s2;
-  reg [SQUARE_W-1:0] square_mid_q_s2;
   reg [PZL_TED_THR_W-1:0] lock_on_s2;
   reg [PZL_TED_THR_W-1:0] lock_off_s2;
   reg [PZL_TED_AVG_W-1:0] lock_avg_s2;
@@ -137,43 +132,36 @@ module pzl_ted_lock (
   always @(posedge stage_clk[0]) begin
     square_i_s2     <= i_s1 * i_s1;
     square_q_s2     <= q_s1 * q_s1;
-    square_mid_i_s2 <= mid_i_s1 * mid_i_s1;
-    square_mid_q_s2 <= mid_q_s1 * mid_q_s1;
     lock_on_s2      <= lock_on_s1;
     lock_off_s2     <= lock_off_s1;
     lock_avg_s2     <= lock_avg_s1;
   end
 
-  // powers
+  // power
   /* verilator lint_off UNUSEDSIGNAL */
   wire [PZL_TED_POWER_W-1:0] power_s2 = square_i_s2 + square_q_s2;
-  wire [PZL_TED_POWER_W-1:0] power_mid_s2 = square_mid_i_s2 + square_mid_q_s2;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg [PZL_TED_VP_W-1:0] power_s3;
-  reg [PZL_TED_VP_W-1:0] power_mid_s3;
   reg [PZL_TED_THR_W-1:0] lock_on_s3;
   reg [PZL_TED_THR_W-1:0] lock_off_s3;
   reg [PZL_TED_AVG_W-1:0] lock_avg_s3;
 
   always @(posedge stage_clk[1]) begin
     power_s3     <= power_s2[PZL_TED_POWER_W-1:PZL_TED_POWER_SHIFT];
-    power_mid_s3 <= power_mid_s2[PZL_TED_POWER_W-1:PZL_TED_POWER_SHIFT];
     lock_on_s3   <= lock_on_s2;
     lock_off_s3  <= lock_off_s2;
     lock_avg_s3  <= lock_avg_s2;
   end
 
-  // detector inputs
+  // detector input
   reg [PZL_TED_VP_W-1:0] vp_s4;
-  reg signed [PZL_TED_VD_W-1:0] vd_s4;
   reg [PZL_TED_THR_W-1:0] lock_on_s4;
   reg [PZL_TED_THR_W-1:0] lock_off_s4;
   reg [PZL_TED_AVG_W-1:0] lock_avg_s4;
 
   always @(posedge stage_clk[2]) begin
     vp_s4       <= power_s3;
-    vd_s4       <= {1'b0, power_s3} - {1'b0, power_mid_s3};
     lock_on_s4  <= lock_on_s3;
     lock_off_s4 <= lock_off_s3;
     lock_avg_s4 <= lock_avg_s3;
@@ -198,52 +186,66 @@ module pzl_ted_lock (
 
   wire [PZL_TED_LOCK_WORD_W-1:0] word_s4 = start_s4 ? {PZL_TED_LOCK_WORD_W{1'b0}} : word_read_s4;
   wire [PZL_TED_SP_W-1:0] sp_s4;
-  wire signed [PZL_TED_SD_W-1:0] sd_s4;
+  wire [PZL_TED_SA_W-1:0] sa_s4;
   wire [PZL_TED_AGE_W-1:0] age_s4;
 
-  assign {sp_s4, sd_s4, age_s4} = word_s4;
+  assign {sp_s4, sa_s4, age_s4} = word_s4;
 
-  // leak terms
+  // leak terms, the power leak is also the mean power before this symbol
+  localparam [MEAN_W-1:0] MEAN_MAX = {MEAN_W{1'b1}};
+
+  wire [PZL_TED_SP_W-1:0] sp_leak_s4 = sp_s4 >> lock_avg_s4;
+  wire mean_high_s4 = |sp_leak_s4[PZL_TED_SP_W-1:MEAN_W];
+
   reg [PZL_TED_SP_W-1:0] sp_s5;
-  reg signed [PZL_TED_SD_W-1:0] sd_s5;
+  reg [PZL_TED_SA_W-1:0] sa_s5;
   reg [PZL_TED_SP_W-1:0] sp_leak_s5;
-  reg signed [PZL_TED_SD_W-1:0] sd_leak_s5;
+  reg [PZL_TED_SA_W-1:0] sa_leak_s5;
+  reg [MEAN_W-1:0] mean_s5;
   reg [PZL_TED_AGE_W-1:0] age_s5;
   reg [PZL_TED_VP_W-1:0] vp_s5;
-  reg signed [PZL_TED_VD_W-1:0] vd_s5;
   reg [PZL_TED_THR_W-1:0] lock_on_s5;
   reg [PZL_TED_THR_W-1:0] lock_off_s5;
   reg [PZL_TED_AVG_W-1:0] lock_avg_s5;
 
   always @(posedge stage_clk[3]) begin
     sp_s5       <= sp_s4;
-    sd_s5       <= sd_s4;
-    sp_leak_s5  <= sp_s4 >> lock_avg_s4;
-    sd_leak_s5  <= sd_s4 >>> lock_avg_s4;
+    sa_s5       <= sa_s4;
+    sp_leak_s5  <= sp_leak_s4;
+    sa_leak_s5  <= sa_s4 >> lock_avg_s4;
+    mean_s5     <= mean_high_s4 ? MEAN_MAX : sp_leak_s4[MEAN_W-1:0];
     age_s5      <= (age_s4 == AGE_MAX) ? AGE_MAX : age_s4 + 1'b1;
     vp_s5       <= vp_s4;
-    vd_s5       <= vd_s4;
     lock_on_s5  <= lock_on_s4;
     lock_off_s5 <= lock_off_s4;
     lock_avg_s5 <= lock_avg_s4;
   end
 
-  // leak
+  // leak and deviation from the mean, both differences formed at once
+  localparam [PZL_TED_VP_W-1:0] DEV_MAX = {PZL_TED_VP_W{1'b1}};
+
+  wire [DEV_DIFF_W-1:0] above_s5 = {2'b00, vp_s5} - {1'b0, mean_s5};
+  wire [DEV_DIFF_W-1:0] below_s5 = {1'b0, mean_s5} - {2'b00, vp_s5};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DEV_DIFF_W-1:0] distance_s5 = above_s5[DEV_DIFF_W-1] ? below_s5 : above_s5;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire dev_high_s5 = |distance_s5[MEAN_W-1:PZL_TED_VP_W];
+
   reg [PZL_TED_SP_W-1:0] sp_kept_s6;
-  reg signed [PZL_TED_SD_W-1:0] sd_kept_s6;
+  reg [PZL_TED_SA_W-1:0] sa_kept_s6;
   reg [PZL_TED_AGE_W-1:0] age_s6;
   reg [PZL_TED_VP_W-1:0] vp_s6;
-  reg signed [PZL_TED_VD_W-1:0] vd_s6;
+  reg [PZL_TED_VP_W-1:0] dev_s6;
   reg [PZL_TED_THR_W-1:0] lock_on_s6;
   reg [PZL_TED_THR_W-1:0] lock_off_s6;
   reg [PZL_TED_AVG_W-1:0] lock_avg_s6;
 
   always @(posedge stage_clk[4]) begin
     sp_kept_s6  <= sp_s5 - sp_leak_s5;
-    sd_kept_s6  <= sd_s5 - sd_leak_s5;
+    sa_kept_s6  <= sa_s5 - sa_leak_s5;
     age_s6      <= age_s5;
     vp_s6       <= vp_s5;
-    vd_s6       <= vd_s5;
+    dev_s6      <= dev_high_s5 ? DEV_MAX : distance_s5[PZL_TED_VP_W-1:0];
     lock_on_s6  <= lock_on_s5;
     lock_off_s6 <= lock_off_s5;
     lock_avg_s6 <= lock_avg_s5;
@@ -251,7 +253,7 @@ module pzl_ted_lock (
 
   // new sample
   reg [PZL_TED_SP_W-1:0] sp_s7;
-  reg signed [PZL_TED_SD_W-1:0] sd_s7;
+  reg [PZL_TED_SA_W-1:0] sa_s7;
   reg [PZL_TED_AGE_W-1:0] age_s7;
   reg [PZL_TED_THR_W-1:0] lock_on_s7;
   reg [PZL_TED_THR_W-1:0] lock_off_s7;
@@ -259,71 +261,66 @@ module pzl_ted_lock (
 
   always @(posedge stage_clk[5]) begin
     sp_s7       <= sp_kept_s6 + {{(PZL_TED_SP_W - PZL_TED_VP_W) {1'b0}}, vp_s6};
-    sd_s7       <= sd_kept_s6 + {{(PZL_TED_SD_W - PZL_TED_VD_W) {vd_s6[PZL_TED_VD_W-1]}}, vd_s6};
+    sa_s7       <= sa_kept_s6 + {{(PZL_TED_SA_W - PZL_TED_VP_W) {1'b0}}, dev_s6};
     age_s7      <= age_s6;
     lock_on_s7  <= lock_on_s6;
     lock_off_s7 <= lock_off_s6;
     lock_avg_s7 <= lock_avg_s6;
   end
 
-  assign word_write_s7 = {sp_s7, sd_s7, age_s7};
+  assign word_write_s7 = {sp_s7, sa_s7, age_s7};
 
   // thresholds scaled by the power
   localparam [PZL_TED_AGE_W-1:0] AGE_ONE = 1;
 
   wire [PZL_TED_AGE_W-1:0] warm_age_s7 = AGE_ONE << lock_avg_s7;
 
-  // a carrier without signal has SD' = SP' = 0 and would pass the threshold test
+  // a carrier without signal has SA' = SP' = 0 and would pass the threshold test
   localparam POWER_FLOOR_SHIFT = 3;
   localparam [PZL_TED_AVG_W:0] FLOOR_SHIFT = POWER_FLOOR_SHIFT;
 
   wire [PZL_TED_SP_W-1:0] sp_above_floor_s7 = sp_s7 >> ({1'b0, lock_avg_s7} + FLOOR_SHIFT);
 
+  // the thresholds are floored, so the low product bits are dropped at s9
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [PZL_TED_THR_PROD_W-1:0] on_prod_s8;
   reg [PZL_TED_THR_PROD_W-1:0] off_prod_s8;
-  reg signed [PZL_TED_SD_W-1:0] sd_s8;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [PZL_TED_SA_W-1:0] sa_s8;
   reg warm_s8;
   reg powered_s8;
 
   always @(posedge stage_clk[6]) begin
     on_prod_s8  <= sp_s7 * lock_on_s7;
     off_prod_s8 <= sp_s7 * lock_off_s7;
-    sd_s8       <= sd_s7;
+    sa_s8       <= sa_s7;
     warm_s8     <= age_s7 >= warm_age_s7;
     powered_s8  <= sp_above_floor_s7 != {PZL_TED_SP_W{1'b0}};
   end
 
-  // ceiling of the scaled thresholds
-  wire [PZL_TED_THR_CEIL_W-1:0] on_top_s8 = {1'b0, on_prod_s8[PZL_TED_THR_PROD_W-1:PZL_TED_THR_FRAC]};
-  wire [PZL_TED_THR_CEIL_W-1:0] off_top_s8 = {1'b0, off_prod_s8[PZL_TED_THR_PROD_W-1:PZL_TED_THR_FRAC]};
-  wire [PZL_TED_THR_CEIL_W-1:0] on_up_s8 = {{(PZL_TED_THR_CEIL_W - 1) {1'b0}}, |on_prod_s8[PZL_TED_THR_FRAC-1:0]};
-  wire [PZL_TED_THR_CEIL_W-1:0] off_up_s8 = {{(PZL_TED_THR_CEIL_W - 1) {1'b0}}, |off_prod_s8[PZL_TED_THR_FRAC-1:0]};
-
-  reg [PZL_TED_THR_CEIL_W-1:0] on_ceil_s9;
-  reg [PZL_TED_THR_CEIL_W-1:0] off_ceil_s9;
-  reg signed [PZL_TED_SD_W-1:0] sd_s9;
+  // scaled thresholds
+  reg [PZL_TED_THR_LIMIT_W-1:0] on_limit_s9;
+  reg [PZL_TED_THR_LIMIT_W-1:0] off_limit_s9;
+  reg [PZL_TED_SA_W-1:0] sa_s9;
   reg warm_s9;
   reg powered_s9;
 
   always @(posedge stage_clk[7]) begin
-    on_ceil_s9  <= on_top_s8 + on_up_s8;
-    off_ceil_s9 <= off_top_s8 + off_up_s8;
-    sd_s9       <= sd_s8;
-    warm_s9     <= warm_s8;
-    powered_s9  <= powered_s8;
+    on_limit_s9  <= on_prod_s8[PZL_TED_THR_PROD_W-1:PZL_TED_THR_FRAC];
+    off_limit_s9 <= off_prod_s8[PZL_TED_THR_PROD_W-1:PZL_TED_THR_FRAC];
+    sa_s9        <= sa_s8;
+    warm_s9      <= warm_s8;
+    powered_s9   <= powered_s8;
   end
 
-  // comparisons
-  wire signed [COMPARE_W-1:0] sd_wide_s9 = {sd_s9[PZL_TED_SD_W-1], sd_s9};
-  wire signed [COMPARE_W-1:0] on_wide_s9 = {{(COMPARE_W - PZL_TED_THR_CEIL_W) {1'b0}}, on_ceil_s9};
-  wire signed [COMPARE_W-1:0] off_wide_s9 = {{(COMPARE_W - PZL_TED_THR_CEIL_W) {1'b0}}, off_ceil_s9};
+  // comparisons, a small deviation means good timing
 
   reg rise_s10;
   reg fall_s10;
 
   always @(posedge stage_clk[8]) begin
-    rise_s10 <= warm_s9 & powered_s9 & (sd_wide_s9 >= on_wide_s9);
-    fall_s10 <= !powered_s9 | (sd_wide_s9 < off_wide_s9);
+    rise_s10 <= warm_s9 & powered_s9 & (sa_s9 <= on_limit_s9);
+    fall_s10 <= !powered_s9 | (sa_s9 > off_limit_s9);
   end
 
   // lock state

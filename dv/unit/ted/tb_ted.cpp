@@ -27,7 +27,7 @@ const int kDrainCycles = 192;
 const uint32_t kTloopReset = 0x0FC3058F;
 const uint32_t kTpullReset = 0x00418937;
 const uint32_t kStepReset = 0x80000000;
-const uint32_t kTlockReset = 0x000B2040;
+const uint32_t kTlockReset = 0x00098880;
 const uint32_t kCfgReset = 0x00000022;
 const uint32_t kRhoMinReset = 0x00000400;
 const uint64_t kCycles = 400000;
@@ -163,7 +163,7 @@ uint32_t random_tlock() {
   static const int kAverages[] = {0, 1, 2, 3, 4, 5, 6, 8, 15};
   uint32_t avg = kAverages[random_range(0, 8)];
   uint32_t on = (uint32_t)random_range(0, 255);
-  uint32_t off = chance(0.8) ? (uint32_t)random_range(0, (int)on) : (uint32_t)random_range(0, 255);
+  uint32_t off = chance(0.8) ? (uint32_t)random_range((int)on, 255) : (uint32_t)random_range(0, 255);
   uint32_t reserved = chance(0.2) ? ((uint32_t)random_bits(32) & 0xFFF00000u) : 0;
   return reserved | (avg << 16) | (off << 8) | on;
 }

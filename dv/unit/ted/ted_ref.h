@@ -1,7 +1,9 @@
 #ifndef TED_REF_H
 #define TED_REF_H
 
+#include <algorithm>
 #include <cstdint>
+#include <cstdlib>
 #include <vector>
 
 // reference of doc/datapath/ted.rst, arithmetic in wide integers
@@ -150,7 +152,7 @@ struct Carrier {
   int prev_q = 0;
   int64_t integ = 0;
   int64_t sp = 0;
-  int64_t sd = 0;
+  int64_t sa = 0;
   int64_t age = 0;
   bool lock = false;
   bool pending_first = false;
@@ -246,18 +248,19 @@ class Model {
 
     // lock detector
     int64_t vp = floor_pow2((int64_t)i * i + (int64_t)q * q, 16);
-    int64_t vd = vp - floor_pow2((int64_t)mid_i * mid_i + (int64_t)mid_q * mid_q, 16);
     int64_t sp = start ? 0 : c.sp;
-    int64_t sd = start ? 0 : c.sd;
+    int64_t sa = start ? 0 : c.sa;
     int64_t age = start ? 0 : c.age;
     bool lock = start ? false : c.lock;
     int avg = lock_config.avg;
+    int64_t mean = std::min<int64_t>(floor_pow2(sp, avg), (1 << 17) - 1);
+    int64_t dev = std::min<int64_t>(std::llabs(vp - mean), 65535);
     c.sp = sp - floor_pow2(sp, avg) + vp;
-    c.sd = sd - floor_pow2(sd, avg) + vd;
+    c.sa = sa - floor_pow2(sa, avg) + dev;
     c.age = age + 1 > 65535 ? 65535 : age + 1;
     bool powered = c.sp >= ((int64_t)1 << (avg + 3));
-    bool rise = c.age >= (1 << avg) && powered && (wide)1024 * c.sd >= (wide)lock_config.on * c.sp;
-    bool fall = !powered || (wide)1024 * c.sd < (wide)lock_config.off * c.sp;
+    bool rise = c.age >= (1 << avg) && powered && (wide)256 * c.sa <= (wide)lock_config.on * c.sp;
+    bool fall = !powered || (wide)256 * c.sa > (wide)lock_config.off * c.sp;
     c.lock = lock ? !fall : rise;
 
     out.first = start;
