@@ -525,7 +525,8 @@ averaged. ``powered`` asks for a mean ``vp`` of about 8 or more (an on-time
 magnitude of about ``A_NOM / 11``), because a carrier without signal has
 ``SA' = SP' = 0`` and would otherwise pass the threshold test. The
 normalized mean deviation has these values for QPSK and 8-PSK at the
-timing error ``tau`` in symbols (roll-off 0.05 to 0.35, spread below 0.02):
+timing error ``tau`` in symbols, from a simulation of random symbols with
+raised cosine pulses (roll-off 0.05 to 0.35, spread below 0.02):
 
 .. list-table::
    :header-rows: 1
@@ -562,14 +563,21 @@ and 0.45 at 13 dB. The per-symbol deviation has a standard deviation of
 about 0.35 of the mean power, so the average has a standard deviation of
 about ``0.35 / 2^((AVG+1)/2)``.
 
-The reset value of ``TLOCK`` is ``0x00098880`` (``ON`` = 128, ``OFF`` = 136,
-``AVG`` = 9), a threshold of 0.50 to lock and 0.53 to lose lock. At 7 dB
-``ON`` lies more than 5 standard deviations (0.011) above the value at
-correct timing, and lock is lost when the error grows beyond about 0.2
-symbol. Lock can be declared from 512 symbols on, and in practice after
-about 1,500, when ``m`` has settled. Below 7 dB, or for 16-APSK below
-10 dB, ``ON`` and ``OFF`` must be raised, for example to ``0x000A998C``
-(``ON`` = 140, ``OFF`` = 153, ``AVG`` = 10) at 5 dB.
+The reset value of ``TLOCK`` is ``0x000A807A`` (``ON`` = 122, ``OFF`` = 128,
+``AVG`` = 10), a threshold of 0.477 to lock and 0.500 to lose lock. At 7 dB
+``ON`` lies about 5 standard deviations (0.0077) above the value at correct
+timing, lock needs the timing error to be below about 0.14 symbol and is
+lost when it grows beyond about 0.17 symbol. Lock can be declared from 1,024
+symbols on, and in practice after about 2,500, when ``m`` has settled.
+Below 7 dB, or for 16-APSK below 10 dB, ``ON`` and ``OFF`` must be raised,
+for example to ``0x000A998C`` (``ON`` = 140, ``OFF`` = 153) at 5 dB.
+
+Note that the detector cannot separate a timing error of 0.1 symbol from
+correct timing, because the statistic rises with the square of the error.
+With mu = 1 at roll-off 0.1 the loop itself wanders to about 0.1 symbol for
+tens of symbols at ``BLT`` = 1e-3, and lock stays set through these
+excursions, so mu = -1 should be programmed at small roll-off, as for the
+implementation loss.
 
 Outputs and timing
 ~~~~~~~~~~~~~~~~~~
@@ -717,7 +725,7 @@ Registers
      - ``0x0FC3058F``
      - ``KP_MANT``, ``KP_SHIFT``, ``KI_MANT``, ``KI_SHIFT`` as above
    * - ``TLOCK``
-     - ``0x00098880``
+     - ``0x000A807A``
      - ``ON``, ``OFF`` in ``2^-8``, ``AVG`` averaging shift 0 to 15
    * - ``RHO_MIN``
      - ``0x00000400``
