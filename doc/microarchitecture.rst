@@ -43,7 +43,8 @@ Units
        ``mf_pre_slot``, written at the input stage ``s``)
    * - ``pzl_ted``
      - Detector, normalizers and matching delay, PI filter, timing lock
-     - mid sample, previous normalized sample, integrator, lock metric
+     - mid sample, previous normalized sample, integrator, lock metric,
+       active configuration
    * - ``pzl_cpr``
      - Derotation, phase detector, PLL, frequency detector, carrier lock
      - phase, frequency, acquisition state, lock metric, active row
@@ -282,7 +283,8 @@ The flat vector widths use ``N = NUM_CARRIERS`` and ``S = SLOT_W``.
      - in
      - As above
    * - ``ctx_shadow_cfg``, ``ctx_shadow_tloop[32N-1:0]``,
-       ``ctx_shadow_tpull[24N-1:0]``, ``ctx_direct_apply``
+       ``ctx_shadow_tpull[24N-1:0]``, ``ctx_shadow_step[32N-1:0]``,
+       ``ctx_direct_apply``
      - in
      - Configuration
    * - ``ctx_tlock[31:0]``, ``ctx_rho_min[31:0]``

@@ -1,12 +1,10 @@
 module pzl_ted_loop (
     clk,
     rst_n,
-    ctx_shadow_tloop,
-    ctx_shadow_tpull,
-    ctx_direct_apply,
     valid_s24,
-    apply_s24,
-    slot_s24,
+    gains_s24,
+    tpull_s24,
+    ratio_s24,
     valid_s25,
     start_s25,
     slot_s25,
@@ -21,24 +19,14 @@ module pzl_ted_loop (
   parameter NUM_CARRIERS = 32;
 
   `include "pzl_defs.vh"
-  `include "pzl_unit_defaults.vh"
   `include "pzl_ted_defs.vh"
 
   localparam SLOT_W = $clog2(NUM_CARRIERS);
-  localparam REG_W = 32;
   localparam GAINS_W = PZL_TED_GAINS_W;
   localparam GAIN_KP_MANT_LSB = 0;
   localparam GAIN_KP_SHIFT_LSB = GAIN_KP_MANT_LSB + PZL_GAIN_MANT_W;
   localparam GAIN_KI_MANT_LSB = GAIN_KP_SHIFT_LSB + PZL_GAIN_SHIFT_W;
   localparam GAIN_KI_SHIFT_LSB = GAIN_KI_MANT_LSB + PZL_GAIN_MANT_W;
-  localparam [GAINS_W-1:0] GAINS_RESET = {
-    PZL_TLOOP_RESET[PZL_GAIN_KI_SHIFT_LSB+:PZL_GAIN_SHIFT_W],
-    PZL_TLOOP_RESET[PZL_GAIN_KI_MANT_LSB+:PZL_GAIN_MANT_W],
-    PZL_TLOOP_RESET[PZL_GAIN_KP_SHIFT_LSB+:PZL_GAIN_SHIFT_W],
-    PZL_TLOOP_RESET[PZL_GAIN_KP_MANT_LSB+:PZL_GAIN_MANT_W]
-  };
-  localparam [PZL_TPULL_W-1:0] TPULL_RESET = PZL_TPULL_RESET[PZL_TPULL_W-1:0];
-  localparam [NUM_CARRIERS-1:0] ONE_HOT_BASE = {{(NUM_CARRIERS - 1) {1'b0}}, 1'b1};
   localparam PROP_W = PZL_TED_GAIN_PROD_W + PZL_TED_KP_LEFT;
   localparam INC_EXT_W = PZL_TED_GAIN_PROD_W + PZL_TED_KI_LEFT;
   localparam TRUNC_W = INC_EXT_W - 1;
@@ -54,16 +42,10 @@ module pzl_ted_loop (
   input wire clk;
   input wire rst_n;
 
-  // reserved bits of TLOOP are dropped
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [REG_W*NUM_CARRIERS-1:0] ctx_shadow_tloop;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [PZL_TPULL_W*NUM_CARRIERS-1:0] ctx_shadow_tpull;
-  input wire [NUM_CARRIERS-1:0] ctx_direct_apply;
-
   input wire valid_s24;
-  input wire apply_s24;
-  input wire [SLOT_W-1:0] slot_s24;
+  input wire [GAINS_W-1:0] gains_s24;
+  input wire [PZL_TPULL_W-1:0] tpull_s24;
+  input wire [PZL_TED_RATIO_W-1:0] ratio_s24;
   input wire valid_s25;
   input wire start_s25;
   input wire [SLOT_W-1:0] slot_s25;
@@ -75,52 +57,19 @@ module pzl_ted_loop (
   output wire [PZL_STEP_W-1:0] ted_corr_value;
   output wire [PZL_SCNT_W-1:0] ted_corr_target;
 
-  integer carrier;
+  // gains scaled by the ratio, G <= 512 keeps both products within 17 bits
+  localparam RATIO_PROD_W = PZL_GAIN_MANT_W + PZL_TED_RATIO_W;
 
-  // active gains and pull range, read one stage ahead of the gain products
-  reg [GAINS_W-1:0] active_gains[0:NUM_CARRIERS-1];
-  reg [PZL_TPULL_W-1:0] active_tpull[0:NUM_CARRIERS-1];
-
+  wire [PZL_GAIN_MANT_W-1:0] kp_mant_s24 = gains_s24[GAIN_KP_MANT_LSB+:PZL_GAIN_MANT_W];
+  wire [PZL_GAIN_MANT_W-1:0] ki_mant_s24 = gains_s24[GAIN_KI_MANT_LSB+:PZL_GAIN_MANT_W];
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [REG_W-1:0] shadow_reg_s24 = ctx_shadow_tloop[slot_s24*REG_W+:REG_W];
+  wire [RATIO_PROD_W-1:0] kp_scaled_s24 = kp_mant_s24 * ratio_s24;
+  wire [RATIO_PROD_W-1:0] ki_scaled_s24 = ki_mant_s24 * ratio_s24;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [GAINS_W-1:0] shadow_gains_s24 = {
-    shadow_reg_s24[PZL_GAIN_KI_SHIFT_LSB+:PZL_GAIN_SHIFT_W],
-    shadow_reg_s24[PZL_GAIN_KI_MANT_LSB+:PZL_GAIN_MANT_W],
-    shadow_reg_s24[PZL_GAIN_KP_SHIFT_LSB+:PZL_GAIN_SHIFT_W],
-    shadow_reg_s24[PZL_GAIN_KP_MANT_LSB+:PZL_GAIN_MANT_W]
-  };
-  wire [PZL_TPULL_W-1:0] shadow_tpull_s24 = ctx_shadow_tpull[slot_s24*PZL_TPULL_W+:PZL_TPULL_W];
 
-  // a marked token loads its carrier's row from the shadow here and uses the shadow itself
-  wire [GAINS_W-1:0] gains_s24 = apply_s24 ? shadow_gains_s24 : active_gains[slot_s24];
-  wire [PZL_TPULL_W-1:0] tpull_s24 = apply_s24 ? shadow_tpull_s24 : active_tpull[slot_s24];
-  wire [NUM_CARRIERS-1:0] load_select_s24 = (valid_s24 & apply_s24) ? (ONE_HOT_BASE << slot_s24) : {NUM_CARRIERS{1'b0}};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (carrier = 0; carrier < NUM_CARRIERS; carrier = carrier + 1) begin
-        active_gains[carrier] <= GAINS_RESET;
-        active_tpull[carrier] <= TPULL_RESET;
-      end
-    end else begin
-      for (carrier = 0; carrier < NUM_CARRIERS; carrier = carrier + 1) begin
-        if (ctx_direct_apply[carrier] || load_select_s24[carrier]) begin
-          active_gains[carrier] <= {
-            ctx_shadow_tloop[carrier*REG_W+PZL_GAIN_KI_SHIFT_LSB+:PZL_GAIN_SHIFT_W],
-            ctx_shadow_tloop[carrier*REG_W+PZL_GAIN_KI_MANT_LSB+:PZL_GAIN_MANT_W],
-            ctx_shadow_tloop[carrier*REG_W+PZL_GAIN_KP_SHIFT_LSB+:PZL_GAIN_SHIFT_W],
-            ctx_shadow_tloop[carrier*REG_W+PZL_GAIN_KP_MANT_LSB+:PZL_GAIN_MANT_W]
-          };
-          active_tpull[carrier] <= ctx_shadow_tpull[carrier*PZL_TPULL_W+:PZL_TPULL_W];
-        end
-      end
-    end
-  end
-
-  reg [PZL_GAIN_MANT_W-1:0] kp_mant_s25;
+  reg [PZL_TED_SCALED_GAIN_W-1:0] kp_gain_s25;
   reg [PZL_GAIN_SHIFT_W-1:0] kp_shift_s25;
-  reg [PZL_GAIN_MANT_W-1:0] ki_mant_s25;
+  reg [PZL_TED_SCALED_GAIN_W-1:0] ki_gain_s25;
   reg [PZL_GAIN_SHIFT_W-1:0] ki_shift_s25;
   reg [PZL_TPULL_W-1:0] tpull_s25;
 
@@ -134,17 +83,21 @@ module pzl_ted_loop (
   );
 
   always @(posedge clk_s25) begin
-    kp_mant_s25  <= gains_s24[GAIN_KP_MANT_LSB+:PZL_GAIN_MANT_W];
+    kp_gain_s25  <= kp_scaled_s24[PZL_TED_SCALED_GAIN_W-1:0];
     kp_shift_s25 <= gains_s24[GAIN_KP_SHIFT_LSB+:PZL_GAIN_SHIFT_W];
-    ki_mant_s25  <= gains_s24[GAIN_KI_MANT_LSB+:PZL_GAIN_MANT_W];
+    ki_gain_s25  <= ki_scaled_s24[PZL_TED_SCALED_GAIN_W-1:0];
     ki_shift_s25 <= gains_s24[GAIN_KI_SHIFT_LSB+:PZL_GAIN_SHIFT_W];
     tpull_s25    <= tpull_s24;
   end
 
   // gain products
-  wire signed [PZL_TED_GAIN_PROD_W-1:0] u_wide_s25 = {{PZL_GAIN_MANT_W{u_s25[PZL_TED_U_W-1]}}, u_s25};
-  wire signed [PZL_TED_GAIN_PROD_W-1:0] kp_wide_s25 = {{PZL_TED_U_W{1'b0}}, kp_mant_s25};
-  wire signed [PZL_TED_GAIN_PROD_W-1:0] ki_wide_s25 = {{PZL_TED_U_W{1'b0}}, ki_mant_s25};
+  localparam GAIN_EXT_W = PZL_TED_GAIN_PROD_W - PZL_TED_SCALED_GAIN_W;
+
+  wire signed [PZL_TED_GAIN_PROD_W-1:0] u_wide_s25 = {
+    {(PZL_TED_GAIN_PROD_W - PZL_TED_U_W) {u_s25[PZL_TED_U_W-1]}}, u_s25
+  };
+  wire signed [PZL_TED_GAIN_PROD_W-1:0] kp_wide_s25 = {{GAIN_EXT_W{1'b0}}, kp_gain_s25};
+  wire signed [PZL_TED_GAIN_PROD_W-1:0] ki_wide_s25 = {{GAIN_EXT_W{1'b0}}, ki_gain_s25};
 
   reg valid_s26;
   reg start_s26;

@@ -72,10 +72,10 @@ Per-carrier state
      - 31
      - 0
      - Lock detector power accumulator, unsigned
-   * - ``SD``
-     - 32
+   * - ``SA``
+     - 31
      - 0
-     - Lock detector difference accumulator, signed
+     - Lock detector deviation accumulator, unsigned
    * - ``AGE``
      - 16
      - 0
@@ -84,10 +84,11 @@ Per-carrier state
      - 1
      - 0
      - Timing lock, exported on ``ted_lock[c]``
-   * - ``TLOOP``, ``TPULL``, ``MU``
-     - 26, 24, 2
+   * - ``CONFIG``
+     - 62
      - kept
-     - Active copy of the ``TLOOP`` fields, of ``TPULL`` and of ``CFG.MU``
+     - Active configuration: ``CFG.MU``, the ``TLOOP`` fields, ``TPULL`` and
+       the ratio ``G`` from ``STEP``
 
 The first on-time interpolant after ``itp_first`` is the carrier's *first
 symbol*. It is processed with every state at its value on first. The
@@ -96,34 +97,47 @@ interpolant's ``MID`` is then 0. If ``itp_first`` arrives on a mid
 interpolant instead, that mid interpolant is stored and the next on-time
 interpolant is the first symbol and carries ``ted_first``.
 
-Reset sets ``LOCK`` to 0 and the active copy to the register reset values
-(``MU`` = 0, mu = 1). ``INTEG``, ``SP``, ``SD``, ``AGE`` and ``MID`` have no
-reset, because the first symbol never reads them. ``PREV`` reads as 0 until it
-is written after reset, which is its value in the model at power-up (see
-Storage). ``ctx_direct_apply[c]`` also clears ``LOCK`` of carrier ``c``, so a
-carrier that is enabled again does not show the lock of its previous run.
+Reset sets ``LOCK`` to 0, and ``ctx_direct_apply[c]`` clears ``LOCK`` of
+carrier ``c``, so a carrier that is enabled again does not show the lock of
+its previous run. ``CONFIG``, ``INTEG``, ``SP``, ``SA``, ``AGE`` and ``MID``
+have no reset. The first symbol never reads the loop and lock state, and
+``CONFIG`` is always loaded before a carrier's first token, because a
+carrier is disabled after reset and the commit that enables it is a direct
+apply. ``PREV`` reads as 0 until it is written after reset, which is its
+value in the model at power-up (see Storage).
 
 Configuration
 ~~~~~~~~~~~~~
 
-Every on-time interpolant uses the values of ``TLOOP``, ``TPULL`` and ``MU``
-that the active copy holds when it enters. An on-time interpolant with
-``itp_apply`` loads the active copy from ``ctx_shadow_tloop``,
-``ctx_shadow_tpull`` and the ``MU`` field of ``ctx_shadow_cfg`` and is itself
-processed with the new values. It reports the load with ``ted_applied_valid``
-in the cycle after its ``itp_valid``. ``ctx_direct_apply`` loads the flagged
-carriers at the clock edge that ends the cycle. Reserved bits of ``TLOOP`` are
-ignored.
+Every on-time interpolant uses the ``CONFIG`` row of its carrier as it stands
+when the interpolant enters. The row is read in the cycle before
+``itp_valid`` with ``itp_pre_slot``, and ``MU``, the gains and ``TPULL`` then
+travel with the token to the stages that use them. An on-time interpolant
+with ``itp_apply`` takes the fields from ``ctx_shadow_cfg``,
+``ctx_shadow_tloop``, ``ctx_shadow_tpull`` and ``ctx_shadow_step`` instead,
+writes them into its row in the cycle of its ``itp_valid`` and is itself
+processed with the new values. It reports the load with ``ted_applied_valid`` in the cycle after its
+``itp_valid``. Reserved bits of ``TLOOP`` are ignored. The ratio ``G`` is
+formed from the shadow ``STEP``, read as a 32-bit unsigned integer, when the
+row is loaded:
 
-The fields are read where they are used. ``MU`` is read in the cycle before
-``itp_valid`` with ``itp_pre_slot``, or taken from the shadow in the cycle of
-``itp_valid`` for a marked interpolant. ``TLOOP`` and ``TPULL`` are read at
-s24, one stage ahead of the gain products, and a marked interpolant loads them
-from the shadow there. This equals a read at entry because of two rules of
-the commit scheme. A direct apply is only issued when no token of the carrier
-is in the pipeline, and the shadows of a carrier are held from the commit
-until its marked symbol has reached the output FIFO, which is long after
-s24. ``pzl_ted_config_checker`` asserts both.
+``G = floor((STEP + 2^22) / 2^23)``, 10 bits unsigned
+
+so ``G`` = 256 for ``STEP`` = 2.0 (4 samples per symbol) and ``G`` is at most
+512.
+
+The interpolator loads its own ``STEP`` at the same marked interpolant, so
+``G`` always belongs to the nominal step that the carrier runs with.
+
+``ctx_direct_apply[c]`` marks carrier ``c`` as owing a load in
+``pzl_cfg_load``. The row is written from the shadows by the carrier's next
+interpolant, mid or on-time, or in an earlier cycle without ``itp_valid`` in
+which the slot position is ``c`` and ``itp_pre_slot`` does not announce
+``c``. An on-time interpolant that finds its carrier owing takes the shadow
+fields like a marked one but produces no apply report. A direct apply is
+only issued when no token of the carrier is in the pipeline, and the commit
+stays pending, so the shadows are held, until the owed row has been written.
+The result is therefore the same as a load at the direct apply.
 
 The global registers ``TLOCK`` and ``RHO_MIN`` are sampled for each on-time
 interpolant in the cycle after its ``itp_valid`` and travel with it. Bits
@@ -300,7 +314,10 @@ Loop filter
 
 ``TLOOP`` holds the proportional gain ``Kp = KP_MANT * 2^-(KP_SHIFT + 8)`` and
 the integral gain ``Ki = KI_MANT * 2^-(KI_SHIFT + 8)``, both in input samples
-per unit of ``u * 2^-13``. ``TPULL`` is the integrator range in Q2.30.
+per unit of ``u * 2^-13`` for a carrier at 4 samples per symbol. Both gains
+are multiplied by ``G / 256``, which is ``STEP / 2`` to within 1/512, so the
+loop bandwidth does not depend on the ratio (see Gain setting). ``TPULL`` is
+the integrator range in Q2.30.
 
 .. list-table::
    :header-rows: 1
@@ -310,20 +327,28 @@ per unit of ``u * 2^-13``. ``TPULL`` is the integrator range in Q2.30.
      - Definition
      - Width
      - Scale
+   * - ``kp``
+     - ``KP_MANT * G``
+     - 17, unsigned
+     - 
+   * - ``ki``
+     - ``KI_MANT * G``
+     - 17, unsigned
+     - 
    * - ``ap``
-     - ``u * KP_MANT``
-     - 26
+     - ``u * kp``
+     - 36
      - 
    * - ``ai``
-     - ``u * KI_MANT``
-     - 26
+     - ``u * ki``
+     - 36
      - 
    * - ``prop``
-     - ``sat_32(floor(ap * 2^(9 - KP_SHIFT)))``
+     - ``sat_32(floor(ap * 2^(1 - KP_SHIFT)))``
      - 32
      - ``2^-30``
    * - ``inc``
-     - ``sat_31(floor(ai * 2^(14 - KI_SHIFT) + 1/2))``
+     - ``sat_31(floor(ai * 2^(6 - KI_SHIFT) + 1/2))``
      - 31
      - ``2^-35``
    * - ``corr``
@@ -335,9 +360,11 @@ per unit of ``u * 2^-13``. ``TPULL`` is the integrator range in Q2.30.
      - 30
      - ``2^-35``
 
-For ``KI_SHIFT`` up to 14 the product in ``inc`` is exact and the half is
-dropped by the floor. ``corr`` uses the integrator before the update. It is
-sent as ``ted_corr_value``, and the interpolator adds it to ``STEP`` for every
+``kp`` and ``ki`` fit 17 bits because ``G`` is at most 512. With ``G`` = 256
+every value equals the unscaled filter ``prop = floor(u * KP_MANT * 2^(9 -
+KP_SHIFT))``. For ``KI_SHIFT`` up to 6 the product in ``inc`` is exact and the
+half is dropped by the floor. ``corr`` uses the integrator before the update.
+It is sent as ``ted_corr_value``, and the interpolator adds it to ``STEP`` for every
 interpolant until the next correction, so a positive correction lengthens the
 interpolant period and makes the following interpolants later.
 
@@ -352,20 +379,23 @@ Gain setting
 ~~~~~~~~~~~~
 
 The loop is a second-order loop in which the correction acts on two
-interpolant periods per symbol. With ``Kd`` the slope of ``E[u] * 2^-13``
-per input sample of timing error, the gains for loop bandwidth ``BLT``
-(normalized to the symbol rate) and damping ``zeta`` are
+interpolant periods per symbol. The slope of ``E[u] * 2^-13`` per input
+sample of timing error is ``S' / sps``, where ``sps`` is the number of input
+samples per symbol (2 ``STEP``). Because the gains are scaled by ``G / 256``
+(``sps / 4``), the programmed gains for loop bandwidth ``BLT`` (normalized to
+the symbol rate) and damping ``zeta`` are those of 4 samples per symbol at
+every ratio:
 
 ``theta = BLT / (zeta + 1 / (4 zeta))``
 
-``Kp = 4 zeta theta / (2 Kd (1 + 2 zeta theta + theta^2))``
+``Kp = 8 zeta theta / (S' (1 + 2 zeta theta + theta^2))``
 
-``Ki = 4 theta^2 / (2 Kd (1 + 2 zeta theta + theta^2))``
+``Ki = 8 theta^2 / (S' (1 + 2 zeta theta + theta^2))``
 
-and ``Kd = S * (A / A_NOM)^(1 + mu) / sps``, where ``A`` is the actual
-amplitude of a unit-energy constellation after the matched filter of the
-same set, ``sps`` is the number of input samples per symbol (2 ``STEP``) and
-``S`` is the slope per symbol at ``A_NOM``. Under mu = -1 the slope does not
+with ``S' = S * (A / A_NOM)^(1 + mu)``, where ``A`` is the actual amplitude
+of a unit-energy constellation after the matched filter of the same set and
+``S`` is the slope per symbol at ``A_NOM``. The rounding of ``G`` changes the
+gains by at most 0.4%, at ``STEP`` = 1.0. Under mu = -1 the slope does not
 depend on the level as long as the samples stay above the clamp. ``S``
 depends on mu, the roll-off and, for the modified detectors, the
 constellation:
@@ -420,28 +450,32 @@ constellation:
 The values for mu = 0 and -1 include the extra detector shifts and come from
 the mean of ``u`` over random noise-free symbols at timing offsets of
 +-0.01 symbol, so their last digit is uncertain. Over ``BLT`` from 1e-4 to
-1e-2 at 2.2 to 4 samples per symbol and ``zeta`` = 0.707, ``Kp`` lies
-between 2.7e-4 and 0.38 (``KP_SHIFT`` 1 to 11) and ``Ki`` between 3.6e-8 and
-5.1e-3 (``KI_SHIFT`` 7 to 24), with the mantissa chosen in ``[128, 255]``.
-Quantization of the integrator adds no measurable jitter in this range,
-because even the smallest ``inc`` per unit of ``u`` is more than a thousand
-``INTEG`` steps.
+1e-2 and ``zeta`` = 0.707, ``Kp`` lies between 4.9e-4 and 0.38 (``KP_SHIFT``
+1 to 10) and ``Ki`` between 6.6e-8 and 5.1e-3 (``KI_SHIFT`` 7 to 23), with the
+mantissa chosen in ``[128, 255]``. Quantization of the integrator adds no
+measurable jitter in this range, because even the smallest ``inc`` per unit
+of ``u``, at 2.2 samples per symbol, is more than a thousand ``INTEG``
+steps.
 
 The reset value of ``TLOOP`` is ``0x0FC3058F`` (``KP_MANT`` 143, ``KP_SHIFT`` 5,
 ``KI_MANT`` 195, ``KI_SHIFT`` 15), which gives ``BLT`` = 1e-3 and ``zeta`` =
-0.707 for the reset configuration (mu = 1, roll-off 0.10 at 4 samples per
-symbol). With QPSK the same value gives a bandwidth about 18% higher under
-mu = 0 and about 5% higher under mu = -1.
+0.707 for the reset configuration (mu = 1, roll-off 0.10) at every ratio.
+With QPSK the same value gives a bandwidth about 18% higher under mu = 0 and
+about 5% higher under mu = -1.
 
 Timing lock
 ~~~~~~~~~~~
 
-The lock detector compares the power of the on-time interpolants with that
-of the mid interpolants. For a raised cosine pulse the normalized difference
-has a mean of ``(alpha / 2) * Es / (Es + N)`` at the correct timing and the
-opposite sign at half a symbol off, so the thresholds must be set for the
-smallest roll-off in use. It uses the interpolants themselves, not
-``n(x)``. ``ON``, ``OFF`` and ``AVG`` are the ``TLOCK`` fields.
+The lock detector measures how far the power of the on-time interpolants
+spreads around its mean. With correct timing a PSK symbol has constant
+power and only noise spreads it. A timing error adds intersymbol
+interference, which spreads the power further, up to the spread of a
+Gaussian signal at half a symbol off. The normalized mean deviation
+``E|p - E[p]| / E[p]`` of the on-time power ``p`` has almost the same value
+for every roll-off, because the interference power at a given timing error
+changes little with the roll-off. The detector uses
+the interpolants themselves, not ``n(x)``, and does not use the mid
+interpolants. ``ON``, ``OFF`` and ``AVG`` are the ``TLOCK`` fields.
 
 .. list-table::
    :header-rows: 1
@@ -453,15 +487,18 @@ smallest roll-off in use. It uses the interpolants themselves, not
    * - ``vp``
      - ``floor((x_i^2 + x_q^2) / 2^16)``
      - 16, unsigned
-   * - ``vd``
-     - ``vp - floor((m_i^2 + m_q^2) / 2^16)``
-     - 17
+   * - ``m``
+     - ``min(floor(SP / 2^AVG), 2^17 - 1)``
+     - 17, unsigned
+   * - ``dev``
+     - ``min(|vp - m|, 65535)``
+     - 16, unsigned
    * - ``SP'``
      - ``SP - floor(SP / 2^AVG) + vp``
      - 31, unsigned
-   * - ``SD'``
-     - ``SD - floor(SD / 2^AVG) + vd``
-     - 32
+   * - ``SA'``
+     - ``SA - floor(SA / 2^AVG) + dev``
+     - 31, unsigned
    * - ``AGE'``
      - ``min(AGE + 1, 65535)``
      - 16, unsigned
@@ -469,32 +506,78 @@ smallest roll-off in use. It uses the interpolants themselves, not
      - ``SP' >= 2^(AVG + 3)``
      - 1
    * - ``rise``
-     - ``AGE' >= 2^AVG``, ``powered`` and ``1024 SD' >= ON * SP'``
+     - ``AGE' >= 2^AVG``, ``powered`` and ``SA' <= floor(ON * SP' / 2^8)``
      - 1
    * - ``fall``
-     - not ``powered``, or ``1024 SD' < OFF * SP'``
+     - not ``powered``, or ``SA' > floor(OFF * SP' / 2^8)``
      - 1
    * - ``LOCK'``
      - ``rise`` if ``LOCK`` is 0, else ``not fall``
      - 1
 
-The thresholds are in units of ``2^-10`` of the normalized difference, and
-``ON`` should exceed ``OFF`` for hysteresis. Lock cannot be declared before
-``2^AVG`` symbols have been averaged. ``powered`` asks for a mean ``vp`` of
-about 8 or more (an on-time magnitude of about ``A_NOM / 11``), because a
-carrier without signal has ``SD' = SP' = 0`` and would otherwise pass the
-threshold test. The per-symbol standard deviation of the normalized
-difference is about 0.9, and the accumulators average over about
-``2^(AVG+1)`` symbols.
+``m`` is the mean power before this symbol, so it is 0 on the first symbol
+and approaches the mean over about ``2^AVG`` symbols. ``SA' / SP'`` is then
+the normalized mean deviation, averaged over about ``2^(AVG+1)`` symbols, and
+``rise`` and ``fall`` compare it with ``ON`` and ``OFF`` in units of
+``2^-8``. A low value means good timing, so ``ON`` must be below ``OFF`` for
+hysteresis. Lock cannot be declared before ``2^AVG`` symbols have been
+averaged. ``powered`` asks for a mean ``vp`` of about 8 or more (an on-time
+magnitude of about ``A_NOM / 11``), because a carrier without signal has
+``SA' = SP' = 0`` and would otherwise pass the threshold test. The
+normalized mean deviation has these values for QPSK and 8-PSK at the
+timing error ``tau`` in symbols, from a simulation of random symbols with
+raised cosine pulses (roll-off 0.05 to 0.35, spread below 0.02):
 
-The reset value of ``TLOCK`` is ``0x000B2040`` (``ON`` = 64, ``OFF`` = 32,
-``AVG`` = 11). It declares lock from 2,048 symbols on, and the standard
-deviation of the average is then about 14 units, so ``ON`` lies 4.4
-standard deviations above a drifting timing (mean 0). At Es/N0 = 7 dB the
-mean is 149 units for roll-off 0.35 and 85 for roll-off 0.20. A smaller
-roll-off or Es/N0 needs a larger ``AVG``, for example ``0x000E0C18``
-(``ON`` = 24, ``OFF`` = 12, ``AVG`` = 14) for roll-off 0.10 at 5 dB
-(mean 38).
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 16 16 16 16
+
+   * - Es/N0
+     - ``tau`` = 0
+     - 0.1
+     - 0.2
+     - 0.3
+     - 0.5
+   * - 5 dB
+     - 0.51
+     - 0.53
+     - 0.57
+     - 0.63
+     - 0.69
+   * - 7 dB
+     - 0.44
+     - 0.46
+     - 0.52
+     - 0.59
+     - 0.68
+   * - 10 dB
+     - 0.33
+     - 0.37
+     - 0.46
+     - 0.56
+     - 0.66
+
+A carrier with noise only gives ``2 / e`` = 0.74. For 16-APSK the rings add
+their own spread, and the value with correct timing is about 0.49 at 10 dB
+and 0.45 at 13 dB. The per-symbol deviation has a standard deviation of
+about 0.35 of the mean power, so the average has a standard deviation of
+about ``0.35 / 2^((AVG+1)/2)``.
+
+The reset value of ``TLOCK`` is ``0x000A807A`` (``ON`` = 122, ``OFF`` = 128,
+``AVG`` = 10), a threshold of 0.477 to lock and 0.500 to lose lock. At 7 dB
+``ON`` lies about 5 standard deviations (0.0077) above the value at correct
+timing, lock needs the timing error to be below about 0.14 symbol and is
+lost when it grows beyond about 0.17 symbol. Lock can be declared from 1,024
+symbols on, and in practice after about 2,500, when ``m`` has settled.
+Below 7 dB, or for 16-APSK below 10 dB, ``ON`` and ``OFF`` must be raised,
+for example to ``0x000A998C`` (``ON`` = 140, ``OFF`` = 153) at 5 dB.
+
+Note that the detector cannot separate a timing error of 0.1 symbol from
+correct timing, because the statistic rises with the square of the error.
+With mu = 1 at roll-off 0.1 the loop itself wanders to about 0.1 symbol for
+tens of symbols at ``BLT`` = 1e-3, and lock stays set through these
+excursions, so mu = -1 should be programmed at small roll-off, as for the
+implementation loss.
 
 Outputs and timing
 ~~~~~~~~~~~~~~~~~~
@@ -562,8 +645,8 @@ slot of the stage before, and no read needs a bypass.
      - s0, mid
      - at least ``N``
    * - ``u_lock_ram``
-     - ``SP``, ``SD``, ``AGE``
-     - 79
+     - ``SP``, ``SA``, ``AGE``
+     - 78
      - s3
      - s7
      - 4 of ``2N - 2``
@@ -579,12 +662,23 @@ slot of the stage before, and no read needs a bypass.
      - s27
      - s30
      - 3 of ``2N - 2``
+   * - ``u_config_ram``
+     - ``CONFIG``
+     - 62
+     - s-2
+     - s-1
+     - see Configuration
 
 The spacing column gives the cycles from the read to the write of one token
 against the budget. ``pzl_ted_rmw_checker`` asserts for each array that the
 write of a carrier's word lands before the next read of that word is issued.
-Every array stays below 4,096 bits in both builds and is therefore built as
-gated flop rows.
+Every array stays below 4,096 bits in both builds (``u_config_ram`` is
+8 x 62 and 32 x 62 bits) and is therefore built as gated flop rows. Stage
+``s-1`` is the cycle of ``itp_valid``. ``u_config_ram`` is written there and
+read one cycle earlier, and ``pzl_cfg_load`` never writes the row that is
+read in the same cycle. ``pzl_ted_config_checker`` asserts this, and
+``pzl_ted_owed_checker`` asserts that no owed row is left when the commit of
+its carrier stops pending.
 
 ``PREV`` has a valid bit per carrier in flops. Reset and ``itp_first`` at s0
 clear it, and the write at s21 sets it. While it is clear, ``PREV`` reads as 0.
@@ -609,18 +703,13 @@ The following per-carrier values are flop rows:
    * - First on mid
      - 1
      - A direct apply clears several rows at once
-   * - ``MU``
-     - 2
-     - Active copy, loaded by direct apply
-   * - ``TLOOP``, ``TPULL``
-     - 26, 24
-     - Active copy, loaded by direct apply
+   * - Owed load
+     - 1
+     - Set by direct apply for several carriers at once, in ``pzl_cfg_load``
 
-A direct apply loads every flagged carrier at one clock edge, and several
-carriers can be flagged in the same cycle. An array with one write port
-cannot take these loads, and a later load from the shadow would take shadow
-writes made after the direct apply, so the active copy stays in flop rows.
-Its rows are read only at the two points above.
+The gains, ``TPULL`` and ``G`` (60 bits) are carried from the entry register
+through the normalizer stages to s24, where the loop filter forms ``kp`` and
+``ki`` for its s25 register.
 
 Registers
 ~~~~~~~~~
@@ -636,8 +725,8 @@ Registers
      - ``0x0FC3058F``
      - ``KP_MANT``, ``KP_SHIFT``, ``KI_MANT``, ``KI_SHIFT`` as above
    * - ``TLOCK``
-     - ``0x000B2040``
-     - ``ON``, ``OFF`` in ``2^-10``, ``AVG`` averaging shift 0 to 15
+     - ``0x000A807A``
+     - ``ON``, ``OFF`` in ``2^-8``, ``AVG`` averaging shift 0 to 15
    * - ``RHO_MIN``
      - ``0x00000400``
      - ``[15:0]`` clamp of ``|x|^2`` for mu = -1, in units of ``2^12``

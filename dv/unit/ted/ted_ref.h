@@ -1,7 +1,9 @@
 #ifndef TED_REF_H
 #define TED_REF_H
 
+#include <algorithm>
 #include <cstdint>
+#include <cstdlib>
 #include <vector>
 
 // reference of doc/datapath/ted.rst, arithmetic in wide integers
@@ -119,13 +121,15 @@ struct Gains {
   int ki_mant = 0;
   int ki_shift = 0;
   int64_t tpull = 0;
+  int64_t ratio = 0;
 
-  void load(uint32_t tloop, uint32_t tpull_reg) {
+  void load(uint32_t tloop, uint32_t tpull_reg, uint32_t step) {
     kp_mant = tloop & 0xff;
     kp_shift = (tloop >> 8) & 0x1f;
     ki_mant = (tloop >> 16) & 0xff;
     ki_shift = (tloop >> 24) & 0x1f;
     tpull = tpull_reg & 0xffffff;
+    ratio = ((int64_t)step + (1 << 22)) >> 23;
   }
 };
 
@@ -148,7 +152,7 @@ struct Carrier {
   int prev_q = 0;
   int64_t integ = 0;
   int64_t sp = 0;
-  int64_t sd = 0;
+  int64_t sa = 0;
   int64_t age = 0;
   bool lock = false;
   bool pending_first = false;
@@ -174,16 +178,16 @@ struct Symbol {
 
 class Model {
  public:
-  explicit Model(int num_carriers, uint32_t tloop_reset, uint32_t tpull_reset)
+  explicit Model(int num_carriers, uint32_t tloop_reset, uint32_t tpull_reset, uint32_t step_reset)
       : carriers_(num_carriers) {
-    for (Carrier& carrier : carriers_) carrier.active.load(tloop_reset, tpull_reset);
+    for (Carrier& carrier : carriers_) carrier.active.load(tloop_reset, tpull_reset, step_reset);
   }
 
   Carrier& carrier(int index) { return carriers_[index]; }
 
-  void direct_apply(int index, uint32_t tloop, uint32_t tpull, uint32_t cfg) {
+  void direct_apply(int index, uint32_t tloop, uint32_t tpull, uint32_t cfg, uint32_t step) {
     Carrier& c = carriers_[index];
-    c.active.load(tloop, tpull);
+    c.active.load(tloop, tpull, step);
     c.mode = mode_of(cfg);
     c.lock = false;
     c.pending_first = false;
@@ -197,13 +201,14 @@ class Model {
   }
 
   Symbol ontime(int index, bool first, bool apply, int i, int q, uint32_t shadow_tloop,
-                uint32_t shadow_tpull, uint32_t shadow_cfg, uint32_t rho_min, const LockConfig& lock_config) {
+                uint32_t shadow_tpull, uint32_t shadow_cfg, uint32_t shadow_step, uint32_t rho_min,
+                const LockConfig& lock_config) {
     Carrier& c = carriers_[index];
     Symbol out;
     bool start = first || c.pending_first;
     c.pending_first = false;
     if (apply) {
-      c.active.load(shadow_tloop, shadow_tpull);
+      c.active.load(shadow_tloop, shadow_tpull, shadow_step);
       c.mode = mode_of(shadow_cfg);
     }
     const Gains& g = c.active;
@@ -224,11 +229,11 @@ class Model {
     int64_t u = sat(u_raw, 18);
 
     // loop filter
-    int64_t ap = u * g.kp_mant;
-    int64_t ai = u * g.ki_mant;
-    int64_t prop_raw = floor_pow2((wide)ap << 31, 22 + g.kp_shift);
+    int64_t ap = u * (g.kp_mant * g.ratio);
+    int64_t ai = u * (g.ki_mant * g.ratio);
+    int64_t prop_raw = floor_pow2((wide)ap << 31, 30 + g.kp_shift);
     int64_t prop = sat(prop_raw, 32);
-    int64_t inc_raw = floor_pow2(((wide)ai << 31) + ((wide)1 << (16 + g.ki_shift)), 17 + g.ki_shift);
+    int64_t inc_raw = floor_pow2(((wide)ai << 31) + ((wide)1 << (24 + g.ki_shift)), 25 + g.ki_shift);
     int64_t inc = sat(inc_raw, 31);
     int64_t integ = start ? 0 : c.integ;
     int64_t corr_raw = prop + floor_pow2(integ, 5);
@@ -243,18 +248,19 @@ class Model {
 
     // lock detector
     int64_t vp = floor_pow2((int64_t)i * i + (int64_t)q * q, 16);
-    int64_t vd = vp - floor_pow2((int64_t)mid_i * mid_i + (int64_t)mid_q * mid_q, 16);
     int64_t sp = start ? 0 : c.sp;
-    int64_t sd = start ? 0 : c.sd;
+    int64_t sa = start ? 0 : c.sa;
     int64_t age = start ? 0 : c.age;
     bool lock = start ? false : c.lock;
     int avg = lock_config.avg;
+    int64_t mean = std::min<int64_t>(floor_pow2(sp, avg), (1 << 17) - 1);
+    int64_t dev = std::min<int64_t>(std::llabs(vp - mean), 65535);
     c.sp = sp - floor_pow2(sp, avg) + vp;
-    c.sd = sd - floor_pow2(sd, avg) + vd;
+    c.sa = sa - floor_pow2(sa, avg) + dev;
     c.age = age + 1 > 65535 ? 65535 : age + 1;
     bool powered = c.sp >= ((int64_t)1 << (avg + 3));
-    bool rise = c.age >= (1 << avg) && powered && (wide)1024 * c.sd >= (wide)lock_config.on * c.sp;
-    bool fall = !powered || (wide)1024 * c.sd < (wide)lock_config.off * c.sp;
+    bool rise = c.age >= (1 << avg) && powered && (wide)256 * c.sa <= (wide)lock_config.on * c.sp;
+    bool fall = !powered || (wide)256 * c.sa > (wide)lock_config.off * c.sp;
     c.lock = lock ? !fall : rise;
 
     out.first = start;
