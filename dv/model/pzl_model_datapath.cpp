@@ -385,7 +385,7 @@ static int64_t loop_term(int64_t error, uint32_t mantissa, int shift) {
 }
 
 // folded symbol against the sector lines 256 m >= k M
-Decision cpr_decide(int mod, int64_t z_i, int64_t z_q) {
+Decision cpr_decide(int mod, int64_t z_i, int64_t z_q, int64_t ring_sum) {
   const int64_t s_i = sign_of(z_i);
   const int64_t s_q = sign_of(z_q);
   const int64_t a_i = s_i * z_i;
@@ -396,7 +396,7 @@ Decision cpr_decide(int mod, int64_t z_i, int64_t z_q) {
   auto sector = [&](int64_t k) { return 256 * smaller >= k * larger; };
   const int64_t power = z_i * z_i + z_q * z_q;
   const bool weak = power < 1048576;
-  const bool outer = power >= 37748736;
+  const bool outer = 16 * power >= ring_sum * ring_sum;
 
   // decision point magnitudes
   int64_t c = 16384;
@@ -430,7 +430,7 @@ Decision cpr_decide(int mod, int64_t z_i, int64_t z_q) {
   decision.y_q = floor_shift(s_i * s_q * (a_q * c - a_i * s), 14);
   decision.frequency_used = !weak && !(mod == kMod16apsk && !outer);
   if (weak) decision.error = 0;
-  else if (mod == kMod16apsk && !outer) decision.error = 8 * decision.y_q;
+  else if (mod == kMod16apsk && !outer) decision.error = sat(8 * decision.y_q, 18);
   else decision.error = decision.y_q;
   decision.vote = vote && !weak;
   return decision;
@@ -472,7 +472,9 @@ void Model::cpr_stage(Token token) {
   const int64_t z_q = sat(floor_shift(token.q * cosine - token.i * sine + (1 << 14), 15), kDataWidth);
 
   // decisions and detectors
-  const Decision decision = cpr_decide(mod, z_i, z_q);
+  const uint64_t apsk = state.cpr_active.apsk;
+  const int64_t ring_sum = static_cast<int64_t>((apsk & 0xFFFF) + ((apsk >> 16) & 0xFFFF));
+  const Decision decision = cpr_decide(mod, z_i, z_q, ring_sum);
   const int64_t fd_stored = cpr.fd;
   if (decision.frequency_used) {
     cpr.fd = frequency_detector(decision.y_i, decision.y_q, cpr.prev_i, cpr.prev_q);

@@ -32,6 +32,9 @@ constexpr int kIrqStatus = 0x010;
 constexpr int kSlotErrors = 0x018;
 constexpr int kStatus = 0x01C;
 constexpr int kAgc = 0x020;
+
+// R1 + R2 of the RING reset value, 6503 + 18542
+constexpr int64_t kResetRingSum = 25045;
 int carrier_reg(int carrier, int offset) { return 0x100 + 0x40 * carrier + offset; }
 
 struct Harness {
@@ -467,8 +470,21 @@ void test_cpr_decisions() {
   std::uniform_real_distribution<double> angle(-pi, pi);
   std::uniform_real_distribution<double> radius(300.0, 23000.0);
 
+  struct Case {
+    int mod;
+    int64_t ring_sum;
+  };
+  const Case cases[5] = {{pzl::kModBpsk, kResetRingSum},
+                         {pzl::kModQpsk, kResetRingSum},
+                         {pzl::kMod8psk, kResetRingSum},
+                         {pzl::kMod16apsk, kResetRingSum},
+                         {pzl::kMod16apsk, 36000}};
   const char* names[4] = {"bpsk", "qpsk", "8psk", "16apsk"};
-  for (int mod = 0; mod < 4; ++mod) {
+  for (const Case& item : cases) {
+    const int mod = item.mod;
+    const double threshold = item.ring_sum / 4.0;
+    const std::string name =
+        mod == pzl::kMod16apsk ? text("16apsk with R1 + R2 = %.0f", item.ring_sum) : names[mod];
     int compared = 0;
     bool points = true;
     bool votes = true;
@@ -485,11 +501,11 @@ void test_cpr_decisions() {
       Constellation set = {pi, 0.0, 1.0, 45.0 * degree};
       if (mod == pzl::kModQpsk) set = {pi / 2, pi / 4, std::sqrt(2.0), 22.5 * degree};
       if (mod == pzl::kMod8psk) set = {pi / 4, 0.0, 1.0, 11.25 * degree};
-      const bool outer = magnitude >= 6144.0;
+      const bool outer = magnitude >= threshold;
       const bool weak = magnitude < 1024.0;
       if (std::fabs(magnitude - 1024.0) < 2.0) continue;
       if (mod == pzl::kMod16apsk) {
-        if (std::fabs(magnitude - 6144.0) < 2.0) continue;
+        if (std::fabs(magnitude - threshold) < 2.0) continue;
         set = outer ? Constellation{pi / 6, pi / 12, 1.0, 7.5 * degree}
                     : Constellation{pi / 2, pi / 4, 1.0, 22.5 * degree};
       }
@@ -502,7 +518,7 @@ void test_cpr_decisions() {
       if (std::fabs(std::fabs(offset) - set.window) < 0.1 * degree) continue;
       ++compared;
 
-      const pzl::Decision decision = pzl::cpr_decide(mod, z_i, z_q);
+      const pzl::Decision decision = pzl::cpr_decide(mod, z_i, z_q, item.ring_sum);
       const double y_i = set.magnitude * magnitude * std::cos(offset);
       const double y_q = set.magnitude * magnitude * std::sin(offset);
       if (std::fabs(decision.y_i - y_i) > 3.0 || std::fabs(decision.y_q - y_q) > 3.0) {
@@ -515,11 +531,54 @@ void test_cpr_decisions() {
       else if (mod == pzl::kMod16apsk && !outer) error = 8.0 * y_q;
       if (std::fabs(decision.error - error) > (error == y_q ? 3.0 : 24.0)) errors = false;
     }
-    check(points && compared > 100000, std::string(names[mod]) + " stripped symbol is z times the nearest point",
+    check(points && compared > 100000, name + " stripped symbol is z times the nearest point",
           text("%.0f symbols ", compared) + detail);
-    check(votes, std::string(names[mod]) + " lock vote within half a sector of the point");
-    check(errors, std::string(names[mod]) + " phase error is the stripped quadrature part, 0 when weak");
+    check(votes, name + " lock vote within half a sector of the point");
+    check(errors, name + " phase error is the stripped quadrature part, 0 when weak");
   }
+}
+
+// 16-apsk ring boundary at radius (R1 + R2) / 4 and the saturated inner ring error
+
+void test_ring_decision() {
+  bool boundary = true;
+  std::string detail;
+  for (uint32_t ring : {0x000u, 0x055u, 0x100u, 0x2DAu, 0x400u, 0x7FFu}) {
+    const uint64_t apsk = pzl::ring_constants(ring);
+    const int64_t sum = static_cast<int64_t>((apsk & 0xFFFF) + ((apsk >> 16) & 0xFFFF));
+    // smallest r on the axis with 16 r^2 >= sum^2, and on the diagonal with 32 r^2 >= sum^2
+    const int64_t axis = (sum + 3) / 4;
+    int64_t diagonal = static_cast<int64_t>(std::ceil(sum / std::sqrt(32.0))) - 2;
+    while (32 * diagonal * diagonal < sum * sum) ++diagonal;
+    const pzl::Decision axis_out = pzl::cpr_decide(pzl::kMod16apsk, axis, 0, sum);
+    const pzl::Decision axis_in = pzl::cpr_decide(pzl::kMod16apsk, 0, -(axis - 1), sum);
+    const pzl::Decision diagonal_out = pzl::cpr_decide(pzl::kMod16apsk, -diagonal, diagonal, sum);
+    const pzl::Decision diagonal_in = pzl::cpr_decide(pzl::kMod16apsk, diagonal - 1, diagonal - 1, sum);
+    const bool strong_in = (axis - 1) >= 1024;
+    if (!axis_out.frequency_used || !diagonal_out.frequency_used ||
+        (strong_in && (axis_in.frequency_used || diagonal_in.frequency_used))) {
+      boundary = false;
+      detail += text("RING 0x%03.0f sum %.0f axis %.0f ", ring, sum, axis);
+    }
+  }
+  check(boundary, "16apsk outer ring from 16 |z|^2 >= (R1 + R2)^2 for six RING values", detail);
+
+  // an outer point at 15 degrees strips to y_Q = floor(-1100 * 4240 / 2^14), unweighted
+  const pzl::Decision zero = pzl::cpr_decide(pzl::kMod16apsk, 1100, 0, 0);
+  const int64_t outer_q = static_cast<int64_t>(std::floor(-1100.0 * 4240.0 / 16384.0));
+  check(zero.frequency_used && zero.error == outer_q,
+        "16apsk with R1 = R2 = 0 puts every strong symbol on the outer ring",
+        text("error %.0f expected %.0f", zero.error, outer_q));
+
+  // the largest radii make every unsaturated symbol inner, where 8 y_Q clips
+  const int64_t widest = 2 * 0xFFFF;
+  const pzl::Decision high = pzl::cpr_decide(pzl::kMod16apsk, 0, 32767, widest);
+  const pzl::Decision low = pzl::cpr_decide(pzl::kMod16apsk, 32767, 0, widest);
+  const pzl::Decision exact = pzl::cpr_decide(pzl::kMod16apsk, 9000, 11000, widest);
+  const int64_t exact_q = static_cast<int64_t>(std::floor((11000.0 - 9000.0) * 11585.0 / 16384.0));
+  check(high.error == 131071 && low.error == -131072 && exact.error == 8 * exact_q,
+        "16apsk inner ring error is sat_18(8 y_Q)",
+        text("errors %.0f %.0f %.0f", high.error, low.error, exact.error) + text(" expected 8 x %.0f", exact_q));
 }
 
 // every point inside radius 1024 votes -1 and drives no detector
@@ -531,7 +590,7 @@ void test_weak_symbols() {
     for (int64_t z_i = -1024; z_i <= 1024; ++z_i) {
       for (int64_t z_q = -1024; z_q <= 1024; ++z_q) {
         if (z_i * z_i + z_q * z_q >= 1048576) continue;
-        const pzl::Decision decision = pzl::cpr_decide(mod, z_i, z_q);
+        const pzl::Decision decision = pzl::cpr_decide(mod, z_i, z_q, kResetRingSum);
         if (decision.vote || decision.error != 0 || decision.frequency_used) {
           if (quiet) detail = text("mod %.0f z (%.0f, %.0f)", mod, z_i, z_q);
           quiet = false;
@@ -542,8 +601,8 @@ void test_weak_symbols() {
   check(quiet, "weak symbols never vote locked and give e = 0", detail);
 
   // the first point on the axis outside the circle is strong again
-  const pzl::Decision inside = pzl::cpr_decide(pzl::kModBpsk, 1023, 0);
-  const pzl::Decision outside = pzl::cpr_decide(pzl::kModBpsk, 1024, 0);
+  const pzl::Decision inside = pzl::cpr_decide(pzl::kModBpsk, 1023, 0, kResetRingSum);
+  const pzl::Decision outside = pzl::cpr_decide(pzl::kModBpsk, 1024, 0, kResetRingSum);
   check(!inside.vote && outside.vote && outside.frequency_used, "weak threshold at |z|^2 = 2^20");
 }
 
@@ -614,9 +673,9 @@ void test_frequency_detector() {
     for (double start : {0.3, 1.1, 2.0}) {
       const double now = start + 2 * pi * f;
       const pzl::Decision previous =
-          pzl::cpr_decide(pzl::kModQpsk, std::llround(8192 * std::cos(start)), std::llround(8192 * std::sin(start)));
+          pzl::cpr_decide(pzl::kModQpsk, std::llround(8192 * std::cos(start)), std::llround(8192 * std::sin(start)), 0);
       const pzl::Decision current =
-          pzl::cpr_decide(pzl::kModQpsk, std::llround(8192 * std::cos(now)), std::llround(8192 * std::sin(now)));
+          pzl::cpr_decide(pzl::kModQpsk, std::llround(8192 * std::cos(now)), std::llround(8192 * std::sin(now)), 0);
       const int64_t fd = pzl::frequency_detector(current.y_i, current.y_q, previous.y_i, previous.y_q);
       if (std::fabs(fd - 2048 * std::sin(2 * pi * f)) > 2.0) {
         gain = false;
@@ -961,6 +1020,7 @@ int main() {
   test_output();
   test_8psk_output();
   test_cpr_decisions();
+  test_ring_decision();
   test_weak_symbols();
   test_zero_carrier();
   test_frequency_detector();
