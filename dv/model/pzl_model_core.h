@@ -209,7 +209,8 @@ struct LoopOutput {
   int64_t integrator = 0;
 };
 
-LoopOutput timing_loop(int64_t error, uint32_t tloop, uint32_t tpull, int64_t integrator);
+int64_t step_ratio(uint32_t step);
+LoopOutput timing_loop(int64_t error, uint32_t tloop, uint32_t tpull, int64_t ratio, int64_t integrator);
 
 struct InterpCarrier {
   int64_t time = 0;

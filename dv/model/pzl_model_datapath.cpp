@@ -168,15 +168,17 @@ void Model::interp_stage(Token token) {
 
 // pzl_ted
 
-LoopOutput timing_loop(int64_t error, uint32_t tloop, uint32_t tpull, int64_t integrator) {
-  const int kp_mant = static_cast<int>(tloop & 0xFF);
+int64_t step_ratio(uint32_t step) { return (static_cast<int64_t>(step) + (int64_t{1} << 22)) >> 23; }
+
+LoopOutput timing_loop(int64_t error, uint32_t tloop, uint32_t tpull, int64_t ratio, int64_t integrator) {
+  const int64_t kp = static_cast<int64_t>(tloop & 0xFF) * ratio;
   const int kp_shift = static_cast<int>((tloop >> 8) & 0x1F);
-  const int ki_mant = static_cast<int>((tloop >> 16) & 0xFF);
+  const int64_t ki = static_cast<int64_t>((tloop >> 16) & 0xFF) * ratio;
   const int ki_shift = static_cast<int>((tloop >> 24) & 0x1F);
-  const int64_t proportional = sat(floor_shift(error * kp_mant, kp_shift - 9), 32);
-  const int64_t scaled = error * ki_mant;
+  const int64_t proportional = sat(floor_shift(error * kp, kp_shift - 1), 32);
+  const int64_t scaled = error * ki;
   const int64_t increment =
-      sat(ki_shift <= 14 ? scaled * (int64_t{1} << (14 - ki_shift)) : round_shift(scaled, ki_shift - 14), 31);
+      sat(ki_shift <= 6 ? scaled * (int64_t{1} << (6 - ki_shift)) : round_shift(scaled, ki_shift - 6), 31);
   const int64_t range = static_cast<int64_t>(tpull) * 32;
 
   LoopOutput output;
@@ -309,7 +311,7 @@ void Model::ted_stage(Token token) {
   ted.previous_q = normalized.q;
 
   // loop filter
-  const LoopOutput loop = timing_loop(error, tloop, tpull, ted.integrator);
+  const LoopOutput loop = timing_loop(error, tloop, tpull, step_ratio(state.ted_active.step), ted.integrator);
   ted.integrator = loop.integrator;
   push_correction(token.carrier, loop.correction, (token.count + l_t_) & kCountMask,
                   now_ - kTedSampleDelay + kTedCorrLatency + 1);

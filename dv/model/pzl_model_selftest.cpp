@@ -735,6 +735,74 @@ void test_pull_in() {
         text("acquiring for %.0f symbols", off.acquiring_symbols));
 }
 
+// timing loop filter scaled by G from STEP, against exact rational arithmetic
+
+__extension__ typedef __int128 Exact;
+
+Exact floor_divide(Exact numerator, Exact denominator) {
+  Exact quotient = numerator / denominator;
+  if (numerator % denominator != 0 && numerator < 0) --quotient;
+  return quotient;
+}
+
+Exact clamp(Exact value, Exact low, Exact high) { return std::min(high, std::max(low, value)); }
+
+void test_timing_loop() {
+  const uint32_t steps[5] = {0x80000000u, 0xFFFFFFFFu, 0x40000000u, 1181116006u, 0x5C000000u};
+  const int64_t ratios[5] = {256, 512, 128, 141, 184};
+  bool ratio_ok = true;
+  for (int index = 0; index < 5; ++index) ratio_ok = ratio_ok && pzl::step_ratio(steps[index]) == ratios[index];
+  check(ratio_ok, "G = 256 at STEP 2.0, 512 at 2^32 - 1, 128 at 1.0, 141 at 1.1");
+
+  std::mt19937_64 random(17);
+  std::uniform_int_distribution<int64_t> error_value(-(1 << 17), (1 << 17) - 1);
+  std::uniform_int_distribution<int64_t> ratio_value(128, 512);
+  std::uniform_int_distribution<uint32_t> word(0, 0xFFFFFFFFu);
+  bool unscaled = true;
+  bool exact = true;
+  std::string detail;
+  for (int trial = 0; trial < 400000; ++trial) {
+    const int64_t error = trial % 7 == 0 ? error_value(random) >> 10 : error_value(random);
+    const uint32_t tloop = word(random) & 0x1FFF1FFFu;
+    const uint32_t tpull = word(random) & 0x00FFFFFFu;
+    const Exact range = Exact{tpull} * 32;
+    const int64_t integrator = static_cast<int64_t>(clamp(static_cast<int32_t>(word(random)) >> 2, -range, range));
+    const int64_t ratio = trial % 2 == 0 ? 256 : ratio_value(random);
+    const Exact kp_mant = tloop & 0xFF;
+    const int kp_shift = static_cast<int>((tloop >> 8) & 0x1F);
+    const Exact ki_mant = (tloop >> 16) & 0xFF;
+    const int ki_shift = static_cast<int>((tloop >> 24) & 0x1F);
+
+    // prop = floor(u KP_MANT G 2^(1 - KP_SHIFT)), inc = floor(u KI_MANT G 2^(6 - KI_SHIFT) + 1/2)
+    const Exact proportional = clamp(floor_divide(Exact{error} * kp_mant * ratio * 2, Exact{1} << kp_shift),
+                                     -(Exact{1} << 31), (Exact{1} << 31) - 1);
+    const Exact increment =
+        clamp(floor_divide(Exact{error} * ki_mant * ratio * 128 + (Exact{1} << ki_shift), Exact{1} << (ki_shift + 1)),
+              -(Exact{1} << 30), (Exact{1} << 30) - 1);
+    const Exact correction =
+        clamp(proportional + floor_divide(integrator, 32), -(Exact{1} << 31), (Exact{1} << 31) - 1);
+    const Exact next = clamp(integrator + increment, -range, range);
+
+    const pzl::LoopOutput loop = pzl::timing_loop(error, tloop, tpull, ratio, integrator);
+    if (loop.correction != correction || loop.integrator != next) {
+      if (exact) detail = text("u %.0f TLOOP %.0f G %.0f", error, tloop, ratio);
+      exact = false;
+    }
+
+    // at G = 256 the filter is the unscaled one with prop = floor(u KP_MANT 2^(9 - KP_SHIFT))
+    if (ratio == 256) {
+      const Exact old_proportional = clamp(floor_divide(Exact{error} * kp_mant * 512, Exact{1} << kp_shift),
+                                           -(Exact{1} << 31), (Exact{1} << 31) - 1);
+      if (loop.correction != clamp(old_proportional + floor_divide(integrator, 32), -(Exact{1} << 31),
+                                   (Exact{1} << 31) - 1)) {
+        unscaled = false;
+      }
+    }
+  }
+  check(exact, "timing loop with kp = KP_MANT G and ki = KI_MANT G matches exact arithmetic", detail);
+  check(unscaled, "timing loop at G = 256 equals the unscaled filter");
+}
+
 // timing detector normalizers against the exact functions
 
 void test_normalizers() {
@@ -1025,6 +1093,7 @@ int main() {
   test_zero_carrier();
   test_frequency_detector();
   test_pull_in();
+  test_timing_loop();
   test_normalizers();
   test_ring();
   test_demap_metrics();
