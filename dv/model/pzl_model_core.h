@@ -98,7 +98,7 @@ constexpr uint32_t kTpullReset = 0x00418937u;
 constexpr uint32_t kRingReset = 0x000002DAu;
 constexpr uint32_t kAgcReset = 0x000702ACu;
 constexpr uint32_t kTloopReset = 0x0FC3058Fu;
-constexpr uint32_t kTlockReset = 0x000B2040u;
+constexpr uint32_t kTlockReset = 0x00098880u;
 constexpr uint32_t kRhoMinReset = 0x00000400u;
 constexpr uint32_t kCloopReset = 0x0DA806C4u;
 constexpr uint32_t kCacqReset = 0x00890A80u;
@@ -231,7 +231,7 @@ struct TedCarrier {
   int64_t previous_q = 0;
   int64_t integrator = 0;
   int64_t power = 0;
-  int64_t difference = 0;
+  int64_t deviation = 0;
   int64_t age = 0;
   bool lock = false;
 };
@@ -291,6 +291,7 @@ Decision cpr_decide(int mod, int64_t z_i, int64_t z_q, int64_t ring_sum);
 int64_t frequency_detector(int64_t y_i, int64_t y_q, int64_t prev_i, int64_t prev_q);
 Scale estimate_scale(int64_t m2, int64_t m4, int floor_bits, int64_t apsk_gain);
 uint64_t ring_constants(uint32_t ring);
+void timing_lock(TedCarrier* ted, int64_t i, int64_t q, uint32_t tlock);
 Normalized normalize_cordic(int64_t i, int64_t q);
 Normalized normalize_reciprocal(int64_t i, int64_t q, uint32_t rho_min);
 void demap_metrics(int mod, int64_t z_i, int64_t z_q, uint64_t apsk, int64_t amplitude, int64_t pairs,

@@ -250,6 +250,23 @@ Normalized normalize_reciprocal(int64_t i, int64_t q, uint32_t rho_min) {
   return result;
 }
 
+void timing_lock(TedCarrier* ted, int64_t i, int64_t q, uint32_t tlock) {
+  const int average = static_cast<int>((tlock >> 16) & 0xF);
+  const int64_t lock_on = tlock & 0xFF;
+  const int64_t lock_off = (tlock >> 8) & 0xFF;
+  const int64_t power = (i * i + q * q) >> 16;
+  const int64_t mean = std::min<int64_t>(ted->power >> average, (int64_t{1} << 17) - 1);
+  const int64_t deviation = std::min<int64_t>(power > mean ? power - mean : mean - power, 65535);
+  ted->power = ted->power - (ted->power >> average) + power;
+  ted->deviation = ted->deviation - (ted->deviation >> average) + deviation;
+  ted->age = std::min<int64_t>(ted->age + 1, 65535);
+  const bool powered = ted->power >= (int64_t{1} << (average + 3));
+  const bool rise =
+      ted->age >= (int64_t{1} << average) && powered && ted->deviation <= ((lock_on * ted->power) >> 8);
+  const bool fall = !powered || ted->deviation > ((lock_off * ted->power) >> 8);
+  ted->lock = ted->lock ? !fall : rise;
+}
+
 void Model::ted_stage(Token token) {
   CarrierState& state = carriers_[token.carrier];
   TedCarrier& ted = state.ted;
@@ -283,7 +300,7 @@ void Model::ted_stage(Token token) {
     }
     ted.integrator = 0;
     ted.power = 0;
-    ted.difference = 0;
+    ted.deviation = 0;
     ted.age = 0;
     ted.lock = false;
     ted.awaiting_first = false;
@@ -317,18 +334,7 @@ void Model::ted_stage(Token token) {
                   now_ - kTedSampleDelay + kTedCorrLatency + 1);
 
   // timing lock
-  const int average = static_cast<int>((tlock >> 16) & 0xF);
-  const int64_t lock_on = tlock & 0xFF;
-  const int64_t lock_off = (tlock >> 8) & 0xFF;
-  const int64_t power_on = (token.i * token.i + token.q * token.q) >> 16;
-  const int64_t power_mid = (ted.mid_i * ted.mid_i + ted.mid_q * ted.mid_q) >> 16;
-  ted.power = ted.power - (ted.power >> average) + power_on;
-  ted.difference = ted.difference - floor_shift(ted.difference, average) + (power_on - power_mid);
-  ted.age = std::min<int64_t>(ted.age + 1, 65535);
-  const bool powered = ted.power >= (int64_t{1} << (average + 3));
-  const bool rise = ted.age >= (int64_t{1} << average) && powered && 1024 * ted.difference >= lock_on * ted.power;
-  const bool fall = !powered || 1024 * ted.difference < lock_off * ted.power;
-  ted.lock = ted.lock ? !fall : rise;
+  timing_lock(&ted, token.i, token.q, tlock);
   if (lock_before && !ted.lock) {
     schedule_event(now_ - kTedSampleDelay + kTedSymbolLatency, Stage::TlockLoss, token.carrier);
   }

@@ -258,7 +258,7 @@ void test_registers() {
   h.idle(1);
   check(h.read(0x024) == 0xFFFFu && h.read(0x030) == 0xFFFFu, "LLR_SCALE and RHO_MIN keep [15:0]");
   check(h.read(carrier_reg(4, 0x14)) == 0x00890A80u, "CACQ reset value");
-  check(h.read(0x028) == 0x000B2040u && h.read(0x02C) == 0x00083050u, "TLOCK and CLOCK reset values");
+  check(h.read(0x028) == 0x00098880u && h.read(0x02C) == 0x00083050u, "TLOCK and CLOCK reset values");
   check(h.read(carrier_reg(4, 0x10)) == 0x0DA806C4u, "CLOOP reset value");
   h.write(carrier_reg(1, 0x00), 0xFFFFFFFFu);
   h.idle(1);
@@ -615,7 +615,7 @@ void test_zero_carrier() {
     uint32_t cacq;
     const char* name;
   };
-  const Setting settings[3] = {{0x000B2040u, 0x00083050u, 0x00890A80u, "reset registers"},
+  const Setting settings[3] = {{0x00098880u, 0x00083050u, 0x00890A80u, "reset registers"},
                                {0x00000000u, 0x00000000u, 0x00890A80u, "zero thresholds"},
                                {0x00000000u, 0x00000000u, 0x00890A00u, "zero thresholds, FLL_MANT = 0"}};
   for (const Setting& setting : settings) {
@@ -801,6 +801,97 @@ void test_timing_loop() {
   }
   check(exact, "timing loop with kp = KP_MANT G and ki = KI_MANT G matches exact arithmetic", detail);
   check(unscaled, "timing loop at G = 256 equals the unscaled filter");
+}
+
+// timing lock from the mean deviation of the on-time power
+
+struct LockReference {
+  uint64_t sp = 0;
+  uint64_t sa = 0;
+  uint64_t age = 0;
+  bool lock = false;
+
+  void update(int64_t i, int64_t q, uint32_t tlock) {
+    const uint64_t on = tlock & 0xFF;
+    const uint64_t off = (tlock >> 8) & 0xFF;
+    const uint64_t scale = uint64_t{1} << ((tlock >> 16) & 0xF);
+    const uint64_t vp = static_cast<uint64_t>(i * i + q * q) / 65536;
+    const uint64_t m = std::min<uint64_t>(sp / scale, 131071);
+    const uint64_t dev = std::min<uint64_t>(vp > m ? vp - m : m - vp, 65535);
+    sp = sp - sp / scale + vp;
+    sa = sa - sa / scale + dev;
+    age = std::min<uint64_t>(age + 1, 65535);
+    const bool powered = sp >= 8 * scale;
+    const bool rise = age >= scale && powered && sa <= on * sp / 256;
+    const bool fall = !powered || sa > off * sp / 256;
+    lock = lock ? !fall : rise;
+  }
+};
+
+void test_timing_lock() {
+  std::mt19937_64 random(19);
+  std::normal_distribution<double> noise(0.0, 1.0);
+  std::uniform_int_distribution<uint32_t> word(0, 0xFFFFFFFFu);
+  const double pi = std::acos(-1.0);
+
+  // random registers and signals against the reference, symbol by symbol
+  bool same = true;
+  bool toggled = false;
+  std::string detail;
+  for (int run = 0; run < 400 && same; ++run) {
+    uint32_t tlock = word(random) & 0x000FFFFFu;
+    if (run % 4 == 0) tlock = (tlock & 0xFFFF) | (static_cast<uint32_t>(run % 8) << 16);
+    pzl::TedCarrier ted;
+    LockReference reference;
+    const double level = std::ldexp(1.0, static_cast<int>(word(random) % 15));
+    const double spread = (word(random) % 100) / 100.0;
+    bool previous = false;
+    for (int symbol = 0; symbol < 3000; ++symbol) {
+      const double angle = 2.0 * pi * (word(random) % 4) / 4.0 + pi / 4;
+      const double i = std::min(32767.0, std::max(-32768.0, level * (std::cos(angle) + spread * noise(random))));
+      const double q = std::min(32767.0, std::max(-32768.0, level * (std::sin(angle) + spread * noise(random))));
+      const int64_t x_i = std::llround(i);
+      const int64_t x_q = std::llround(q);
+      pzl::timing_lock(&ted, x_i, x_q, tlock);
+      reference.update(x_i, x_q, tlock);
+      if (ted.power != static_cast<int64_t>(reference.sp) || ted.deviation != static_cast<int64_t>(reference.sa) ||
+          ted.age != static_cast<int64_t>(reference.age) || ted.lock != reference.lock) {
+        detail = text("TLOCK %.0f symbol %.0f", tlock, symbol);
+        same = false;
+        break;
+      }
+      if (ted.lock != previous) toggled = true;
+      previous = ted.lock;
+    }
+  }
+  check(same && toggled, "timing lock accumulators and flag match the TLOCK rules for random registers", detail);
+
+  // reset TLOCK: a constant-power carrier locks, noise alone does not, and lock falls when the power spreads
+  pzl::TedCarrier ted;
+  int locked_at = -1;
+  for (int symbol = 0; symbol < 4000 && locked_at < 0; ++symbol) {
+    const double angle = pi / 4 + pi / 2 * (word(random) % 4);
+    pzl::timing_lock(&ted, std::llround(8192 * std::cos(angle)), std::llround(8192 * std::sin(angle)), 0x00098880u);
+    if (ted.lock) locked_at = symbol + 1;
+  }
+  int lost_after = -1;
+  for (int symbol = 0; symbol < 4000 && lost_after < 0 && locked_at > 0; ++symbol) {
+    pzl::timing_lock(&ted, std::llround(5793 * noise(random)), std::llround(5793 * noise(random)), 0x00098880u);
+    if (!ted.lock) lost_after = symbol + 1;
+  }
+  check(locked_at >= 512 && locked_at <= 2000 && lost_after > 0,
+        "constant power locks at the reset TLOCK between 512 and 2,000 symbols, Gaussian power unlocks",
+        text("locked at %.0f, lost after %.0f", locked_at, lost_after));
+
+  pzl::TedCarrier silent;
+  pzl::TedCarrier gaussian;
+  bool quiet = true;
+  for (int symbol = 0; symbol < 20000; ++symbol) {
+    pzl::timing_lock(&silent, 0, 0, 0x00000000u);
+    pzl::timing_lock(&gaussian, std::llround(5793 * noise(random)), std::llround(5793 * noise(random)), 0x00098880u);
+    if (silent.lock || gaussian.lock) quiet = false;
+  }
+  check(quiet, "zero input with TLOCK = 0 and Gaussian power at the reset TLOCK never lock");
 }
 
 // timing detector normalizers against the exact functions
@@ -1094,6 +1185,7 @@ int main() {
   test_frequency_detector();
   test_pull_in();
   test_timing_loop();
+  test_timing_lock();
   test_normalizers();
   test_ring();
   test_demap_metrics();
