@@ -287,7 +287,7 @@ int64_t fir(const std::deque<int64_t>& window, const std::vector<int16_t>& coef)
 int64_t agc_scale(int64_t sample, int64_t gain);
 int64_t farrow_sample(int64_t a, int64_t b, int64_t c, int64_t d, int64_t mu);
 void phase_sin_cos(uint32_t phase, int64_t* sine, int64_t* cosine);
-Decision cpr_decide(int mod, int64_t z_i, int64_t z_q, int64_t ring_sum);
+Decision cpr_decide(int mod, int64_t z_i, int64_t z_q, int64_t ring_sum, bool acquiring);
 int64_t frequency_detector(int64_t y_i, int64_t y_q, int64_t prev_i, int64_t prev_q);
 Scale estimate_scale(int64_t m2, int64_t m4, int floor_bits, int64_t apsk_gain);
 uint64_t ring_constants(uint32_t ring);

@@ -393,7 +393,7 @@ static int64_t loop_term(int64_t error, uint32_t mantissa, int shift) {
 }
 
 // folded symbol against the sector lines 256 m >= k M
-Decision cpr_decide(int mod, int64_t z_i, int64_t z_q, int64_t ring_sum) {
+Decision cpr_decide(int mod, int64_t z_i, int64_t z_q, int64_t ring_sum, bool acquiring) {
   const int64_t s_i = sign_of(z_i);
   const int64_t s_q = sign_of(z_q);
   const int64_t a_i = s_i * z_i;
@@ -438,7 +438,7 @@ Decision cpr_decide(int mod, int64_t z_i, int64_t z_q, int64_t ring_sum) {
   decision.y_q = floor_shift(s_i * s_q * (a_q * c - a_i * s), 14);
   decision.frequency_used = !weak && !(mod == kMod16apsk && !outer);
   if (weak) decision.error = 0;
-  else if (mod == kMod16apsk && !outer) decision.error = sat(8 * decision.y_q, 18);
+  else if (mod == kMod16apsk && !outer) decision.error = sat((acquiring ? 8 : 4) * decision.y_q, 18);
   else decision.error = decision.y_q;
   decision.vote = vote && !weak;
   return decision;
@@ -482,7 +482,7 @@ void Model::cpr_stage(Token token) {
   // decisions and detectors
   const uint64_t apsk = state.cpr_active.apsk;
   const int64_t ring_sum = static_cast<int64_t>((apsk & 0xFFFF) + ((apsk >> 16) & 0xFFFF));
-  const Decision decision = cpr_decide(mod, z_i, z_q, ring_sum);
+  const Decision decision = cpr_decide(mod, z_i, z_q, ring_sum, acq);
   const int64_t fd_stored = cpr.fd;
   if (decision.frequency_used) {
     cpr.fd = frequency_detector(decision.y_i, decision.y_q, cpr.prev_i, cpr.prev_q);

@@ -473,18 +473,23 @@ void test_cpr_decisions() {
   struct Case {
     int mod;
     int64_t ring_sum;
+    bool acquiring;
   };
-  const Case cases[5] = {{pzl::kModBpsk, kResetRingSum},
-                         {pzl::kModQpsk, kResetRingSum},
-                         {pzl::kMod8psk, kResetRingSum},
-                         {pzl::kMod16apsk, kResetRingSum},
-                         {pzl::kMod16apsk, 36000}};
+  const Case cases[6] = {{pzl::kModBpsk, kResetRingSum, true},
+                         {pzl::kModQpsk, kResetRingSum, false},
+                         {pzl::kMod8psk, kResetRingSum, true},
+                         {pzl::kMod16apsk, kResetRingSum, true},
+                         {pzl::kMod16apsk, kResetRingSum, false},
+                         {pzl::kMod16apsk, 36000, true}};
   const char* names[4] = {"bpsk", "qpsk", "8psk", "16apsk"};
   for (const Case& item : cases) {
     const int mod = item.mod;
     const double threshold = item.ring_sum / 4.0;
+    const double weight = item.acquiring ? 8.0 : 4.0;
     const std::string name =
-        mod == pzl::kMod16apsk ? text("16apsk with R1 + R2 = %.0f", item.ring_sum) : names[mod];
+        mod == pzl::kMod16apsk
+            ? text("16apsk with R1 + R2 = %.0f, ", item.ring_sum) + (item.acquiring ? "acquiring" : "tracking")
+            : names[mod];
     int compared = 0;
     bool points = true;
     bool votes = true;
@@ -518,7 +523,7 @@ void test_cpr_decisions() {
       if (std::fabs(std::fabs(offset) - set.window) < 0.1 * degree) continue;
       ++compared;
 
-      const pzl::Decision decision = pzl::cpr_decide(mod, z_i, z_q, item.ring_sum);
+      const pzl::Decision decision = pzl::cpr_decide(mod, z_i, z_q, item.ring_sum, item.acquiring);
       const double y_i = set.magnitude * magnitude * std::cos(offset);
       const double y_q = set.magnitude * magnitude * std::sin(offset);
       if (std::fabs(decision.y_i - y_i) > 3.0 || std::fabs(decision.y_q - y_q) > 3.0) {
@@ -528,8 +533,8 @@ void test_cpr_decisions() {
       if (decision.vote != (!weak && std::fabs(offset) < set.window)) votes = false;
       double error = y_q;
       if (weak) error = 0.0;
-      else if (mod == pzl::kMod16apsk && !outer) error = 8.0 * y_q;
-      if (std::fabs(decision.error - error) > (error == y_q ? 3.0 : 24.0)) errors = false;
+      else if (mod == pzl::kMod16apsk && !outer) error = weight * y_q;
+      if (std::fabs(decision.error - error) > (error == y_q ? 3.0 : 3.0 * weight)) errors = false;
     }
     check(points && compared > 100000, name + " stripped symbol is z times the nearest point",
           text("%.0f symbols ", compared) + detail);
@@ -550,10 +555,10 @@ void test_ring_decision() {
     const int64_t axis = (sum + 3) / 4;
     int64_t diagonal = static_cast<int64_t>(std::ceil(sum / std::sqrt(32.0))) - 2;
     while (32 * diagonal * diagonal < sum * sum) ++diagonal;
-    const pzl::Decision axis_out = pzl::cpr_decide(pzl::kMod16apsk, axis, 0, sum);
-    const pzl::Decision axis_in = pzl::cpr_decide(pzl::kMod16apsk, 0, -(axis - 1), sum);
-    const pzl::Decision diagonal_out = pzl::cpr_decide(pzl::kMod16apsk, -diagonal, diagonal, sum);
-    const pzl::Decision diagonal_in = pzl::cpr_decide(pzl::kMod16apsk, diagonal - 1, diagonal - 1, sum);
+    const pzl::Decision axis_out = pzl::cpr_decide(pzl::kMod16apsk, axis, 0, sum, true);
+    const pzl::Decision axis_in = pzl::cpr_decide(pzl::kMod16apsk, 0, -(axis - 1), sum, true);
+    const pzl::Decision diagonal_out = pzl::cpr_decide(pzl::kMod16apsk, -diagonal, diagonal, sum, true);
+    const pzl::Decision diagonal_in = pzl::cpr_decide(pzl::kMod16apsk, diagonal - 1, diagonal - 1, sum, true);
     const bool strong_in = (axis - 1) >= 1024;
     if (!axis_out.frequency_used || !diagonal_out.frequency_used ||
         (strong_in && (axis_in.frequency_used || diagonal_in.frequency_used))) {
@@ -564,7 +569,7 @@ void test_ring_decision() {
   check(boundary, "16apsk outer ring from 16 |z|^2 >= (R1 + R2)^2 for six RING values", detail);
 
   // an outer point at 15 degrees strips to y_Q = floor(-1100 * 4240 / 2^14), unweighted
-  const pzl::Decision zero = pzl::cpr_decide(pzl::kMod16apsk, 1100, 0, 0);
+  const pzl::Decision zero = pzl::cpr_decide(pzl::kMod16apsk, 1100, 0, 0, false);
   const int64_t outer_q = static_cast<int64_t>(std::floor(-1100.0 * 4240.0 / 16384.0));
   check(zero.frequency_used && zero.error == outer_q,
         "16apsk with R1 = R2 = 0 puts every strong symbol on the outer ring",
@@ -572,13 +577,21 @@ void test_ring_decision() {
 
   // the largest radii make every unsaturated symbol inner, where 8 y_Q clips
   const int64_t widest = 2 * 0xFFFF;
-  const pzl::Decision high = pzl::cpr_decide(pzl::kMod16apsk, 0, 32767, widest);
-  const pzl::Decision low = pzl::cpr_decide(pzl::kMod16apsk, 32767, 0, widest);
-  const pzl::Decision exact = pzl::cpr_decide(pzl::kMod16apsk, 9000, 11000, widest);
   const int64_t exact_q = static_cast<int64_t>(std::floor((11000.0 - 9000.0) * 11585.0 / 16384.0));
-  check(high.error == 131071 && low.error == -131072 && exact.error == 8 * exact_q,
-        "16apsk inner ring error is sat_18(8 y_Q)",
-        text("errors %.0f %.0f %.0f", high.error, low.error, exact.error) + text(" expected 8 x %.0f", exact_q));
+  const int64_t high_q = static_cast<int64_t>(std::floor(32767.0 * 11585.0 / 16384.0));
+  const int64_t low_q = static_cast<int64_t>(std::floor(-32767.0 * 11585.0 / 16384.0));
+  for (bool acquiring : {true, false}) {
+    const int64_t weight = acquiring ? 8 : 4;
+    const pzl::Decision high = pzl::cpr_decide(pzl::kMod16apsk, 0, 32767, widest, acquiring);
+    const pzl::Decision low = pzl::cpr_decide(pzl::kMod16apsk, 32767, 0, widest, acquiring);
+    const pzl::Decision exact = pzl::cpr_decide(pzl::kMod16apsk, 9000, 11000, widest, acquiring);
+    const int64_t expected[3] = {std::min<int64_t>(weight * high_q, 131071), std::max<int64_t>(weight * low_q, -131072),
+                                 weight * exact_q};
+    check(high.error == expected[0] && low.error == expected[1] && exact.error == expected[2],
+          std::string("16apsk inner ring error is sat_18(") + (acquiring ? "8" : "4") + " y_Q)",
+          text("errors %.0f %.0f %.0f", high.error, low.error, exact.error) +
+              text(" expected %.0f %.0f %.0f", expected[0], expected[1], expected[2]));
+  }
 }
 
 // every point inside radius 1024 votes -1 and drives no detector
@@ -590,7 +603,7 @@ void test_weak_symbols() {
     for (int64_t z_i = -1024; z_i <= 1024; ++z_i) {
       for (int64_t z_q = -1024; z_q <= 1024; ++z_q) {
         if (z_i * z_i + z_q * z_q >= 1048576) continue;
-        const pzl::Decision decision = pzl::cpr_decide(mod, z_i, z_q, kResetRingSum);
+        const pzl::Decision decision = pzl::cpr_decide(mod, z_i, z_q, kResetRingSum, (z_i & 1) != 0);
         if (decision.vote || decision.error != 0 || decision.frequency_used) {
           if (quiet) detail = text("mod %.0f z (%.0f, %.0f)", mod, z_i, z_q);
           quiet = false;
@@ -601,8 +614,8 @@ void test_weak_symbols() {
   check(quiet, "weak symbols never vote locked and give e = 0", detail);
 
   // the first point on the axis outside the circle is strong again
-  const pzl::Decision inside = pzl::cpr_decide(pzl::kModBpsk, 1023, 0, kResetRingSum);
-  const pzl::Decision outside = pzl::cpr_decide(pzl::kModBpsk, 1024, 0, kResetRingSum);
+  const pzl::Decision inside = pzl::cpr_decide(pzl::kModBpsk, 1023, 0, kResetRingSum, true);
+  const pzl::Decision outside = pzl::cpr_decide(pzl::kModBpsk, 1024, 0, kResetRingSum, true);
   check(!inside.vote && outside.vote && outside.frequency_used, "weak threshold at |z|^2 = 2^20");
 }
 
@@ -673,9 +686,9 @@ void test_frequency_detector() {
     for (double start : {0.3, 1.1, 2.0}) {
       const double now = start + 2 * pi * f;
       const pzl::Decision previous =
-          pzl::cpr_decide(pzl::kModQpsk, std::llround(8192 * std::cos(start)), std::llround(8192 * std::sin(start)), 0);
+          pzl::cpr_decide(pzl::kModQpsk, std::llround(8192 * std::cos(start)), std::llround(8192 * std::sin(start)), 0, true);
       const pzl::Decision current =
-          pzl::cpr_decide(pzl::kModQpsk, std::llround(8192 * std::cos(now)), std::llround(8192 * std::sin(now)), 0);
+          pzl::cpr_decide(pzl::kModQpsk, std::llround(8192 * std::cos(now)), std::llround(8192 * std::sin(now)), 0, true);
       const int64_t fd = pzl::frequency_detector(current.y_i, current.y_q, previous.y_i, previous.y_q);
       if (std::fabs(fd - 2048 * std::sin(2 * pi * f)) > 2.0) {
         gain = false;
