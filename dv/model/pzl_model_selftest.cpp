@@ -786,6 +786,54 @@ void test_pull_in() {
         text("acquiring for %.0f symbols", off.acquiring_symbols));
 }
 
+// carrier lock of a silent carrier forced to full lock falls after 134 weak symbols at the reset CLOCK
+
+class ForcedLock : public pzl::ProbeHooks {
+ public:
+  void interp(int, const pzl::Token&, pzl::InterpCarrier*) override {}
+  void cpr(int carrier, const pzl::Token&, pzl::CprCarrier* cpr) override {
+    if (carrier != 0) return;
+    if (symbols == kStart) {
+      cpr->lock_metric = 1 << 16;
+      cpr->lock = true;
+      cpr->acq = false;
+      cpr->count = 0;
+    }
+    if (symbols > kStart) held.push_back(cpr->lock);
+    ++symbols;
+  }
+  static constexpr int kStart = 100;
+  int symbols = 0;
+  std::vector<bool> held;
+};
+
+void test_lock_drop() {
+  pzl::Model model(8);
+  ForcedLock hooks;
+  model.set_probe_hooks(&hooks);
+  model.apb_write(carrier_reg(0, 0x00), 0x23u, 0xF);
+  model.cycle(false, 0, 0);
+  model.apb_write(kCommit, 1u, 0xF);
+  for (int cycle = 0; cycle < 100; ++cycle) model.cycle(false, 0, 0);
+  for (int cycle = 0; cycle < 32 * 400; ++cycle) model.cycle(true, 0, static_cast<uint32_t>(cycle % 8));
+  for (int cycle = 0; cycle < 300; ++cycle) model.cycle(false, 0, 0);
+
+  std::vector<int> clock;
+  uint64_t beat = 0;
+  while (model.pop(0, &beat)) clock.push_back(static_cast<int>((beat >> 31) & 1));
+  int updates = -1;
+  for (size_t index = 0; index < hooks.held.size(); ++index) {
+    if (!hooks.held[index]) {
+      updates = static_cast<int>(index) + 1;
+      break;
+    }
+  }
+  const size_t last = ForcedLock::kStart + 133;
+  const bool reported = clock.size() > last && clock[last - 1] == 1 && clock[last] == 0;
+  check(updates == 134 && reported, "forced lock falls after 134 weak symbols and CLOCK falls in the same beat",
+        text("lock fell at update %.0f, %.0f beats", updates, clock.size()));
+}
+
 // timing loop filter scaled by G from STEP, against exact rational arithmetic
 
 __extension__ typedef __int128 Exact;
@@ -1235,6 +1283,7 @@ int main() {
   test_zero_carrier();
   test_frequency_detector();
   test_pull_in();
+  test_lock_drop();
   test_timing_loop();
   test_timing_lock();
   test_normalizers();
