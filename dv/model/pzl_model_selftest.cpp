@@ -296,7 +296,7 @@ void test_registers() {
   h.idle(1);
   check(h.read(0x024) == 0xFFFFu && h.read(0x030) == 0xFFFFu, "LLR_SCALE and RHO_MIN keep [15:0]");
   check(h.read(carrier_reg(4, 0x14)) == 0x00890A80u, "CACQ reset value");
-  check(h.read(0x028) == 0x00098880u && h.read(0x02C) == 0x00083050u, "TLOCK and CLOCK reset values");
+  check(h.read(0x028) == 0x000A807Au && h.read(0x02C) == 0x00083050u, "TLOCK and CLOCK reset values");
   check(h.read(carrier_reg(4, 0x10)) == 0x0DA806C4u, "CLOOP reset value");
   h.write(carrier_reg(1, 0x00), 0xFFFFFFFFu);
   h.idle(1);
@@ -666,7 +666,7 @@ void test_zero_carrier() {
     uint32_t cacq;
     const char* name;
   };
-  const Setting settings[3] = {{0x00098880u, 0x00083050u, 0x00890A80u, "reset registers"},
+  const Setting settings[3] = {{0x000A807Au, 0x00083050u, 0x00890A80u, "reset registers"},
                                {0x00000000u, 0x00000000u, 0x00890A80u, "zero thresholds"},
                                {0x00000000u, 0x00000000u, 0x00890A00u, "zero thresholds, FLL_MANT = 0"}};
   for (const Setting& setting : settings) {
@@ -968,18 +968,18 @@ void test_timing_lock() {
   // reset TLOCK: a constant-power carrier locks, noise alone does not, and lock falls when the power spreads
   pzl::TedCarrier ted;
   int locked_at = -1;
-  for (int symbol = 0; symbol < 4000 && locked_at < 0; ++symbol) {
+  for (int symbol = 0; symbol < 8000 && locked_at < 0; ++symbol) {
     const double angle = pi / 4 + pi / 2 * (word(random) % 4);
-    pzl::timing_lock(&ted, std::llround(8192 * std::cos(angle)), std::llround(8192 * std::sin(angle)), 0x00098880u);
+    pzl::timing_lock(&ted, std::llround(8192 * std::cos(angle)), std::llround(8192 * std::sin(angle)), 0x000A807Au);
     if (ted.lock) locked_at = symbol + 1;
   }
   int lost_after = -1;
   for (int symbol = 0; symbol < 4000 && lost_after < 0 && locked_at > 0; ++symbol) {
-    pzl::timing_lock(&ted, std::llround(5793 * noise(random)), std::llround(5793 * noise(random)), 0x00098880u);
+    pzl::timing_lock(&ted, std::llround(5793 * noise(random)), std::llround(5793 * noise(random)), 0x000A807Au);
     if (!ted.lock) lost_after = symbol + 1;
   }
-  check(locked_at >= 512 && locked_at <= 2000 && lost_after > 0,
-        "constant power locks at the reset TLOCK between 512 and 2,000 symbols, Gaussian power unlocks",
+  check(locked_at >= 1024 && locked_at <= 4000 && lost_after > 0,
+        "constant power locks at the reset TLOCK between 1,024 and 4,000 symbols, Gaussian power unlocks",
         text("locked at %.0f, lost after %.0f", locked_at, lost_after));
 
   pzl::TedCarrier silent;
@@ -987,7 +987,7 @@ void test_timing_lock() {
   bool quiet = true;
   for (int symbol = 0; symbol < 20000; ++symbol) {
     pzl::timing_lock(&silent, 0, 0, 0x00000000u);
-    pzl::timing_lock(&gaussian, std::llround(5793 * noise(random)), std::llround(5793 * noise(random)), 0x00098880u);
+    pzl::timing_lock(&gaussian, std::llround(5793 * noise(random)), std::llround(5793 * noise(random)), 0x000A807Au);
     if (silent.lock || gaussian.lock) quiet = false;
   }
   check(quiet, "zero input with TLOCK = 0 and Gaussian power at the reset TLOCK never lock");
