@@ -258,7 +258,7 @@ void test_registers() {
   h.idle(1);
   check(h.read(0x024) == 0xFFFFu && h.read(0x030) == 0xFFFFu, "LLR_SCALE and RHO_MIN keep [15:0]");
   check(h.read(carrier_reg(4, 0x14)) == 0x00890A80u, "CACQ reset value");
-  check(h.read(0x028) == 0x000B2040u && h.read(0x02C) == 0x00083050u, "TLOCK and CLOCK reset values");
+  check(h.read(0x028) == 0x000A807Au && h.read(0x02C) == 0x00083050u, "TLOCK and CLOCK reset values");
   check(h.read(carrier_reg(4, 0x10)) == 0x0DA806C4u, "CLOOP reset value");
   h.write(carrier_reg(1, 0x00), 0xFFFFFFFFu);
   h.idle(1);
@@ -628,7 +628,7 @@ void test_zero_carrier() {
     uint32_t cacq;
     const char* name;
   };
-  const Setting settings[3] = {{0x000B2040u, 0x00083050u, 0x00890A80u, "reset registers"},
+  const Setting settings[3] = {{0x000A807Au, 0x00083050u, 0x00890A80u, "reset registers"},
                                {0x00000000u, 0x00000000u, 0x00890A80u, "zero thresholds"},
                                {0x00000000u, 0x00000000u, 0x00890A00u, "zero thresholds, FLL_MANT = 0"}};
   for (const Setting& setting : settings) {
@@ -746,6 +746,213 @@ void test_pull_in() {
   const Rotation off = run_rotation(0.02, 0x00890A00u, 80000);
   check(off.acquiring_symbols == 0 && (off.status & 0x8u) == 0, "FLL_MANT = 0 never acquires",
         text("acquiring for %.0f symbols", off.acquiring_symbols));
+}
+
+// carrier lock of a silent carrier forced to full lock falls after 134 weak symbols at the reset CLOCK
+
+class ForcedLock : public pzl::ProbeHooks {
+ public:
+  void interp(int, const pzl::Token&, pzl::InterpCarrier*) override {}
+  void cpr(int carrier, const pzl::Token&, pzl::CprCarrier* cpr) override {
+    if (carrier != 0) return;
+    if (symbols == kStart) {
+      cpr->lock_metric = 1 << 16;
+      cpr->lock = true;
+      cpr->acq = false;
+      cpr->count = 0;
+    }
+    if (symbols > kStart) held.push_back(cpr->lock);
+    ++symbols;
+  }
+  static constexpr int kStart = 100;
+  int symbols = 0;
+  std::vector<bool> held;
+};
+
+void test_lock_drop() {
+  pzl::Model model(8);
+  ForcedLock hooks;
+  model.set_probe_hooks(&hooks);
+  model.apb_write(carrier_reg(0, 0x00), 0x23u, 0xF);
+  model.cycle(false, 0, 0);
+  model.apb_write(kCommit, 1u, 0xF);
+  for (int cycle = 0; cycle < 100; ++cycle) model.cycle(false, 0, 0);
+  for (int cycle = 0; cycle < 32 * 400; ++cycle) model.cycle(true, 0, static_cast<uint32_t>(cycle % 8));
+  for (int cycle = 0; cycle < 300; ++cycle) model.cycle(false, 0, 0);
+
+  std::vector<int> clock;
+  uint64_t beat = 0;
+  while (model.pop(0, &beat)) clock.push_back(static_cast<int>((beat >> 31) & 1));
+  int updates = -1;
+  for (size_t index = 0; index < hooks.held.size(); ++index) {
+    if (!hooks.held[index]) {
+      updates = static_cast<int>(index) + 1;
+      break;
+    }
+  }
+  const size_t last = ForcedLock::kStart + 133;
+  const bool reported = clock.size() > last && clock[last - 1] == 1 && clock[last] == 0;
+  check(updates == 134 && reported, "forced lock falls after 134 weak symbols and CLOCK falls in the same beat",
+        text("lock fell at update %.0f, %.0f beats", updates, clock.size()));
+}
+
+// timing loop filter scaled by G from STEP, against exact rational arithmetic
+
+__extension__ typedef __int128 Exact;
+
+Exact floor_divide(Exact numerator, Exact denominator) {
+  Exact quotient = numerator / denominator;
+  if (numerator % denominator != 0 && numerator < 0) --quotient;
+  return quotient;
+}
+
+Exact clamp(Exact value, Exact low, Exact high) { return std::min(high, std::max(low, value)); }
+
+void test_timing_loop() {
+  const uint32_t steps[5] = {0x80000000u, 0xFFFFFFFFu, 0x40000000u, 1181116006u, 0x5C000000u};
+  const int64_t ratios[5] = {256, 512, 128, 141, 184};
+  bool ratio_ok = true;
+  for (int index = 0; index < 5; ++index) ratio_ok = ratio_ok && pzl::step_ratio(steps[index]) == ratios[index];
+  check(ratio_ok, "G = 256 at STEP 2.0, 512 at 2^32 - 1, 128 at 1.0, 141 at 1.1");
+
+  std::mt19937_64 random(17);
+  std::uniform_int_distribution<int64_t> error_value(-(1 << 17), (1 << 17) - 1);
+  std::uniform_int_distribution<int64_t> ratio_value(128, 512);
+  std::uniform_int_distribution<uint32_t> word(0, 0xFFFFFFFFu);
+  bool unscaled = true;
+  bool exact = true;
+  std::string detail;
+  for (int trial = 0; trial < 400000; ++trial) {
+    const int64_t error = trial % 7 == 0 ? error_value(random) >> 10 : error_value(random);
+    const uint32_t tloop = word(random) & 0x1FFF1FFFu;
+    const uint32_t tpull = word(random) & 0x00FFFFFFu;
+    const Exact range = Exact{tpull} * 32;
+    const int64_t integrator = static_cast<int64_t>(clamp(static_cast<int32_t>(word(random)) >> 2, -range, range));
+    const int64_t ratio = trial % 2 == 0 ? 256 : ratio_value(random);
+    const Exact kp_mant = tloop & 0xFF;
+    const int kp_shift = static_cast<int>((tloop >> 8) & 0x1F);
+    const Exact ki_mant = (tloop >> 16) & 0xFF;
+    const int ki_shift = static_cast<int>((tloop >> 24) & 0x1F);
+
+    // prop = floor(u KP_MANT G 2^(1 - KP_SHIFT)), inc = floor(u KI_MANT G 2^(6 - KI_SHIFT) + 1/2)
+    const Exact proportional = clamp(floor_divide(Exact{error} * kp_mant * ratio * 2, Exact{1} << kp_shift),
+                                     -(Exact{1} << 31), (Exact{1} << 31) - 1);
+    const Exact increment =
+        clamp(floor_divide(Exact{error} * ki_mant * ratio * 128 + (Exact{1} << ki_shift), Exact{1} << (ki_shift + 1)),
+              -(Exact{1} << 30), (Exact{1} << 30) - 1);
+    const Exact correction =
+        clamp(proportional + floor_divide(integrator, 32), -(Exact{1} << 31), (Exact{1} << 31) - 1);
+    const Exact next = clamp(integrator + increment, -range, range);
+
+    const pzl::LoopOutput loop = pzl::timing_loop(error, tloop, tpull, ratio, integrator);
+    if (loop.correction != correction || loop.integrator != next) {
+      if (exact) detail = text("u %.0f TLOOP %.0f G %.0f", error, tloop, ratio);
+      exact = false;
+    }
+
+    // at G = 256 the filter is the unscaled one with prop = floor(u KP_MANT 2^(9 - KP_SHIFT))
+    if (ratio == 256) {
+      const Exact old_proportional = clamp(floor_divide(Exact{error} * kp_mant * 512, Exact{1} << kp_shift),
+                                           -(Exact{1} << 31), (Exact{1} << 31) - 1);
+      if (loop.correction != clamp(old_proportional + floor_divide(integrator, 32), -(Exact{1} << 31),
+                                   (Exact{1} << 31) - 1)) {
+        unscaled = false;
+      }
+    }
+  }
+  check(exact, "timing loop with kp = KP_MANT G and ki = KI_MANT G matches exact arithmetic", detail);
+  check(unscaled, "timing loop at G = 256 equals the unscaled filter");
+}
+
+// timing lock from the mean deviation of the on-time power
+
+struct LockReference {
+  uint64_t sp = 0;
+  uint64_t sa = 0;
+  uint64_t age = 0;
+  bool lock = false;
+
+  void update(int64_t i, int64_t q, uint32_t tlock) {
+    const uint64_t on = tlock & 0xFF;
+    const uint64_t off = (tlock >> 8) & 0xFF;
+    const uint64_t scale = uint64_t{1} << ((tlock >> 16) & 0xF);
+    const uint64_t vp = static_cast<uint64_t>(i * i + q * q) / 65536;
+    const uint64_t m = std::min<uint64_t>(sp / scale, 131071);
+    const uint64_t dev = std::min<uint64_t>(vp > m ? vp - m : m - vp, 65535);
+    sp = sp - sp / scale + vp;
+    sa = sa - sa / scale + dev;
+    age = std::min<uint64_t>(age + 1, 65535);
+    const bool powered = sp >= 8 * scale;
+    const bool rise = age >= scale && powered && sa <= on * sp / 256;
+    const bool fall = !powered || sa > off * sp / 256;
+    lock = lock ? !fall : rise;
+  }
+};
+
+void test_timing_lock() {
+  std::mt19937_64 random(19);
+  std::normal_distribution<double> noise(0.0, 1.0);
+  std::uniform_int_distribution<uint32_t> word(0, 0xFFFFFFFFu);
+  const double pi = std::acos(-1.0);
+
+  // random registers and signals against the reference, symbol by symbol
+  bool same = true;
+  bool toggled = false;
+  std::string detail;
+  for (int run = 0; run < 400 && same; ++run) {
+    uint32_t tlock = word(random) & 0x000FFFFFu;
+    if (run % 4 == 0) tlock = (tlock & 0xFFFF) | (static_cast<uint32_t>(run % 8) << 16);
+    pzl::TedCarrier ted;
+    LockReference reference;
+    const double level = std::ldexp(1.0, static_cast<int>(word(random) % 15));
+    const double spread = (word(random) % 100) / 100.0;
+    bool previous = false;
+    for (int symbol = 0; symbol < 3000; ++symbol) {
+      const double angle = 2.0 * pi * (word(random) % 4) / 4.0 + pi / 4;
+      const double i = std::min(32767.0, std::max(-32768.0, level * (std::cos(angle) + spread * noise(random))));
+      const double q = std::min(32767.0, std::max(-32768.0, level * (std::sin(angle) + spread * noise(random))));
+      const int64_t x_i = std::llround(i);
+      const int64_t x_q = std::llround(q);
+      pzl::timing_lock(&ted, x_i, x_q, tlock);
+      reference.update(x_i, x_q, tlock);
+      if (ted.power != static_cast<int64_t>(reference.sp) || ted.deviation != static_cast<int64_t>(reference.sa) ||
+          ted.age != static_cast<int64_t>(reference.age) || ted.lock != reference.lock) {
+        detail = text("TLOCK %.0f symbol %.0f", tlock, symbol);
+        same = false;
+        break;
+      }
+      if (ted.lock != previous) toggled = true;
+      previous = ted.lock;
+    }
+  }
+  check(same && toggled, "timing lock accumulators and flag match the TLOCK rules for random registers", detail);
+
+  // reset TLOCK: a constant-power carrier locks, noise alone does not, and lock falls when the power spreads
+  pzl::TedCarrier ted;
+  int locked_at = -1;
+  for (int symbol = 0; symbol < 8000 && locked_at < 0; ++symbol) {
+    const double angle = pi / 4 + pi / 2 * (word(random) % 4);
+    pzl::timing_lock(&ted, std::llround(8192 * std::cos(angle)), std::llround(8192 * std::sin(angle)), 0x000A807Au);
+    if (ted.lock) locked_at = symbol + 1;
+  }
+  int lost_after = -1;
+  for (int symbol = 0; symbol < 4000 && lost_after < 0 && locked_at > 0; ++symbol) {
+    pzl::timing_lock(&ted, std::llround(5793 * noise(random)), std::llround(5793 * noise(random)), 0x000A807Au);
+    if (!ted.lock) lost_after = symbol + 1;
+  }
+  check(locked_at >= 1024 && locked_at <= 4000 && lost_after > 0,
+        "constant power locks at the reset TLOCK between 1,024 and 4,000 symbols, Gaussian power unlocks",
+        text("locked at %.0f, lost after %.0f", locked_at, lost_after));
+
+  pzl::TedCarrier silent;
+  pzl::TedCarrier gaussian;
+  bool quiet = true;
+  for (int symbol = 0; symbol < 20000; ++symbol) {
+    pzl::timing_lock(&silent, 0, 0, 0x00000000u);
+    pzl::timing_lock(&gaussian, std::llround(5793 * noise(random)), std::llround(5793 * noise(random)), 0x000A807Au);
+    if (silent.lock || gaussian.lock) quiet = false;
+  }
+  check(quiet, "zero input with TLOCK = 0 and Gaussian power at the reset TLOCK never lock");
 }
 
 // timing detector normalizers against the exact functions
@@ -1038,6 +1245,9 @@ int main() {
   test_zero_carrier();
   test_frequency_detector();
   test_pull_in();
+  test_lock_drop();
+  test_timing_loop();
+  test_timing_lock();
   test_normalizers();
   test_ring();
   test_demap_metrics();
