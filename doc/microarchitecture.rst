@@ -48,7 +48,8 @@ Units
    * - ``pzl_demap``
      - Decisions, max-log LLRs, M2M4 estimator with ``pzl_sqrt`` and
        ``pzl_recip``
-     - M2, M4, symbol count, held scale, Es/N0
+     - M2, M4, symbol count, held scale, Es/N0, active ``MOD`` and
+       ``APSK``, active radii
    * - ``pzl_ctx``
      - APB, shadows, commit and pending, direct apply, statistics,
        interrupt, sequence numbers, FIFOs, egress

@@ -44,8 +44,6 @@ module pzl_demap #(
   localparam TOKEN_W = SLOT_W + MOD_W + 3;
   localparam LLR_BUS_W = PZL_LLR_W * PZL_NUM_LLR;
 
-  localparam [MOD_W-1:0] MOD_RESET = PZL_CFG_RESET[PZL_CFG_MOD_LSB+:MOD_W];
-
   localparam ROUND_STAGE = PZL_DMP_EST_STAGE + 4;
   localparam CLAMP_STAGE = ROUND_STAGE + 1;
   localparam LLR_STAGE = CLAMP_STAGE + 1;
@@ -76,110 +74,10 @@ module pzl_demap #(
     end
   end
 
-  always @(posedge clk) begin
-    if (cpr_valid) begin
-      slot_d0    <= cpr_slot;
-      first_d0   <= cpr_first;
-      apply_d0   <= cpr_apply;
-      tlock_d0   <= cpr_tlock;
-      clock_d0   <= cpr_clock;
-      z_i_d0     <= cpr_i;
-      z_q_d0     <= cpr_q;
-      est_cfg_d0 <= ctx_est[EST_W-1:0];
-      scale_d0   <= ctx_llr_scale[PZL_DMP_SCALE_W-1:0];
-    end
-  end
-
-  // active copy: MOD and the k_a factor load in d0, the radii in d35
-  // direct apply can load any set of carriers in one cycle, and the shadows may
-  // change in the next, so the active copy keeps a flop row per carrier
-  localparam [PZL_DMP_CONST_W-1:0] KA_RESET = {PZL_DMP_CONST_W{1'b0}};
-  localparam [PZL_DMP_RADII_W-1:0] RADII_RESET = {PZL_DMP_RADII_W{1'b0}};
-
-  wire [                 MOD_W*NUM_CARRIERS-1:0] mod_active;
-  wire [       PZL_DMP_CONST_W*NUM_CARRIERS-1:0] ka_active;
-  wire [       PZL_DMP_RADII_W*NUM_CARRIERS-1:0] radii_active;
-  wire [                       NUM_CARRIERS-1:0] shadow_differs;
-  wire [                       NUM_CARRIERS-1:0] direct_restart;
-
-  wire load_d0 = valid_d0 && apply_d0;
-  wire load_d35;
-  wire [SLOT_W-1:0] slot_d35;
-
-  genvar carrier;
-
-  generate
-    for (carrier = 0; carrier < NUM_CARRIERS; carrier = carrier + 1) begin : g_active
-      localparam [SLOT_W-1:0] ROW_SLOT = carrier;
-
-      wire [MOD_W-1:0] shadow_mod = ctx_shadow_cfg[carrier*REG_W+PZL_CFG_MOD_LSB+:MOD_W];
-      wire [PZL_DMP_APSK_W-1:0] shadow_apsk = ctx_shadow_apsk[carrier*PZL_DMP_APSK_W+:PZL_DMP_APSK_W];
-      wire head_clk;
-      wire radii_clk;
-      reg [MOD_W-1:0] mod_q;
-      reg [PZL_DMP_CONST_W-1:0] ka_q;
-      reg [PZL_DMP_RADII_W-1:0] radii_q;
-
-      pzl_clock_gate u_head_gate (
-          .clk        (clk),
-          .enable     (ctx_direct_apply[carrier] || (load_d0 && (slot_d0 == ROW_SLOT))),
-          .test_enable(1'b0),
-          .gated_clk  (head_clk)
-      );
-
-      pzl_clock_gate u_radii_gate (
-          .clk        (clk),
-          .enable     (ctx_direct_apply[carrier] || (load_d35 && (slot_d35 == ROW_SLOT))),
-          .test_enable(1'b0),
-          .gated_clk  (radii_clk)
-      );
-
-      always @(posedge head_clk or negedge rst_n) begin
-        if (!rst_n) begin
-          mod_q <= MOD_RESET;
-          ka_q  <= KA_RESET;
-        end else begin
-          mod_q <= shadow_mod;
-          ka_q  <= shadow_apsk[PZL_DMP_KA_LSB+:PZL_DMP_CONST_W];
-        end
-      end
-
-      always @(posedge radii_clk or negedge rst_n) begin
-        if (!rst_n) begin
-          radii_q <= RADII_RESET;
-        end else begin
-          radii_q <= shadow_apsk[PZL_DMP_RADII_W-1:0];
-        end
-      end
-
-      assign mod_active[carrier*MOD_W+:MOD_W] = mod_q;
-      assign ka_active[carrier*PZL_DMP_CONST_W+:PZL_DMP_CONST_W] = ka_q;
-      assign radii_active[carrier*PZL_DMP_RADII_W+:PZL_DMP_RADII_W] = radii_q;
-      assign shadow_differs[carrier] = (shadow_mod != mod_q) || (shadow_apsk != {ka_q, radii_q});
-      assign direct_restart[carrier] = ctx_direct_apply[carrier] && shadow_differs[carrier];
-    end
-  endgenerate
-
-  // d0: a marked token takes the shadow fields, and a change restarts the averages
-  wire [         MOD_W-1:0] shadow_mod_d0 = ctx_shadow_cfg[slot_d0*REG_W+PZL_CFG_MOD_LSB+:MOD_W];
-  wire [PZL_DMP_CONST_W-1:0] shadow_ka_d0 =
-      ctx_shadow_apsk[slot_d0*PZL_DMP_APSK_W+PZL_DMP_KA_LSB+:PZL_DMP_CONST_W];
-  wire [         MOD_W-1:0] mod_d0 = load_d0 ? shadow_mod_d0 : mod_active[slot_d0*MOD_W+:MOD_W];
-  wire [PZL_DMP_CONST_W-1:0] apsk_ka_d0 = load_d0 ? shadow_ka_d0
-                                                  : ka_active[slot_d0*PZL_DMP_CONST_W+:PZL_DMP_CONST_W];
-  wire [PZL_DMP_CONST_W-1:0] ka_factor_d0 = (mod_d0 == PZL_MOD_16APSK) ? apsk_ka_d0 : PZL_DMP_KA_PSK;
-  wire restart_d0 = first_d0 || (load_d0 && shadow_differs[slot_d0]);
-
-  assign dmp_applied_valid = load_d0;
-  assign dmp_applied_slot  = slot_d0;
-
-  // token through the unit
-  reg [LLR_STAGE:1] valid_pipe;
-  reg [TOKEN_W-1:0] token_pipe[1:LLR_STAGE];
-  reg first_pipe[1:PZL_DMP_HOLD_STAGE];
-  reg [PZL_DATA_W-1:0] z_i_pipe[1:PZL_DMP_EST_STAGE + 3];
-  reg [PZL_DATA_W-1:0] z_q_pipe[1:PZL_DMP_EST_STAGE + 3];
-  reg [PZL_DMP_GAIN_W-1:0] scale_pipe[2:PZL_DMP_EST_STAGE];
+  // one clock gate per stage bank, opened by the token that enters the stage
+  reg  [LLR_STAGE:1] valid_pipe;
+  wire [LLR_STAGE+1:0] stage_load = {valid_pipe, valid_d0, cpr_valid};
+  wire [LLR_STAGE+1:0] stage_clk;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -189,26 +87,156 @@ module pzl_demap #(
     end
   end
 
-  always @(posedge clk) begin : loop_block_1
-    integer stage;
-    token_pipe[1] <= {slot_d0, mod_d0, apply_d0, tlock_d0, clock_d0};
-    first_pipe[1] <= first_d0;
-    z_i_pipe[1]   <= z_i_d0;
-    z_q_pipe[1]   <= z_q_d0;
-    for (stage = 2; stage <= LLR_STAGE; stage = stage + 1) begin
-      token_pipe[stage] <= token_pipe[stage-1];
+  genvar stage;
+
+  generate
+    for (stage = 0; stage <= LLR_STAGE + 1; stage = stage + 1) begin : g_stage_gate
+      pzl_clock_gate u_stage_gate (
+          .clk        (clk),
+          .enable     (stage_load[stage]),
+          .test_enable(1'b0),
+          .gated_clk  (stage_clk[stage])
+      );
     end
-    for (stage = 2; stage <= PZL_DMP_HOLD_STAGE; stage = stage + 1) begin
-      first_pipe[stage] <= first_pipe[stage-1];
-    end
-    for (stage = 2; stage <= PZL_DMP_EST_STAGE + 3; stage = stage + 1) begin
-      z_i_pipe[stage] <= z_i_pipe[stage-1];
-      z_q_pipe[stage] <= z_q_pipe[stage-1];
-    end
-    for (stage = 3; stage <= PZL_DMP_EST_STAGE; stage = stage + 1) begin
-      scale_pipe[stage] <= scale_pipe[stage-1];
-    end
+  endgenerate
+
+  always @(posedge stage_clk[0]) begin
+    slot_d0    <= cpr_slot;
+    first_d0   <= cpr_first;
+    apply_d0   <= cpr_apply;
+    tlock_d0   <= cpr_tlock;
+    clock_d0   <= cpr_clock;
+    z_i_d0     <= cpr_i;
+    z_q_d0     <= cpr_q;
+    est_cfg_d0 <= ctx_est[EST_W-1:0];
+    scale_d0   <= ctx_llr_scale[PZL_DMP_SCALE_W-1:0];
   end
+
+  // active configuration, MOD and APSK read for d0 and the radii again for d35
+  localparam HEAD_W = MOD_W + PZL_DMP_APSK_W;
+
+  wire              head_token_load;
+  wire              head_load_valid;
+  wire [SLOT_W-1:0] head_load_slot;
+  wire [NUM_CARRIERS-1:0] head_owed;
+
+  pzl_cfg_load #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_head_load (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctx_direct_apply(ctx_direct_apply),
+      .pre_valid       (cpr_valid),
+      .pre_slot        (cpr_slot),
+      .token_valid     (valid_d0),
+      .token_slot      (slot_d0),
+      .token_apply     (apply_d0),
+      .token_load      (head_token_load),
+      .load_valid      (head_load_valid),
+      .load_slot       (head_load_slot),
+      .owed            (head_owed)
+  );
+
+  wire [         MOD_W-1:0] shadow_mod_d0 = ctx_shadow_cfg[head_load_slot*REG_W+PZL_CFG_MOD_LSB+:MOD_W];
+  wire [PZL_DMP_APSK_W-1:0] shadow_apsk_d0 = ctx_shadow_apsk[head_load_slot*PZL_DMP_APSK_W+:PZL_DMP_APSK_W];
+  wire [        HEAD_W-1:0] shadow_head_d0 = {shadow_mod_d0, shadow_apsk_d0};
+
+  // in a cycle without a token the row of the next slot position is read, so
+  // that an owed load there can compare the old fields
+  wire head_read = cpr_valid || (|(head_owed | ctx_direct_apply));
+  wire [SLOT_W-1:0] head_read_slot = cpr_valid ? cpr_slot : head_load_slot + 1'b1;
+  wire [HEAD_W-1:0] head_row_d0;
+
+  pzl_ram_1r1w #(
+      .WIDTH(HEAD_W),
+      .DEPTH(NUM_CARRIERS)
+  ) u_head_ram (
+      .clk    (clk),
+      .rd_en  (head_read),
+      .rd_addr(head_read_slot),
+      .rd_data(head_row_d0),
+      .wr_en  (head_load_valid),
+      .wr_addr(head_load_slot),
+      .wr_data(shadow_head_d0)
+  );
+
+  // d0: a loading token takes the shadow fields, and a change restarts the averages
+  wire [MOD_W-1:0] mod_d0 = head_token_load ? shadow_mod_d0 : head_row_d0[PZL_DMP_APSK_W+:MOD_W];
+  wire [PZL_DMP_CONST_W-1:0] apsk_ka_d0 = head_token_load ? shadow_apsk_d0[PZL_DMP_KA_LSB+:PZL_DMP_CONST_W]
+                                                          : head_row_d0[PZL_DMP_KA_LSB+:PZL_DMP_CONST_W];
+  wire [PZL_DMP_CONST_W-1:0] ka_factor_d0 = (mod_d0 == PZL_MOD_16APSK) ? apsk_ka_d0 : PZL_DMP_KA_PSK;
+  wire head_changed_d0 = shadow_head_d0 != head_row_d0;
+  wire restart_d0 = first_d0 || (head_token_load && head_changed_d0);
+
+  // an owed row written without a token restarts the carrier's averages there
+  wire clear_valid_d0 = head_load_valid && !valid_d0 && head_changed_d0;
+
+  assign dmp_applied_valid = valid_d0 && apply_d0;
+  assign dmp_applied_slot  = slot_d0;
+
+  // token through the unit
+  wire [TOKEN_W-1:0] token_pipe[0:LLR_STAGE];
+  wire first_pipe[0:PZL_DMP_HOLD_STAGE];
+  wire [PZL_DATA_W-1:0] z_i_pipe[0:PZL_DMP_EST_STAGE + 3];
+  wire [PZL_DATA_W-1:0] z_q_pipe[0:PZL_DMP_EST_STAGE + 3];
+  wire [PZL_DMP_GAIN_W-1:0] scale_pipe[1:PZL_DMP_EST_STAGE];
+
+  assign token_pipe[0] = {slot_d0, mod_d0, apply_d0, tlock_d0, clock_d0};
+  assign first_pipe[0] = first_d0;
+  assign z_i_pipe[0]   = z_i_d0;
+  assign z_q_pipe[0]   = z_q_d0;
+
+  generate
+    for (stage = 1; stage <= LLR_STAGE; stage = stage + 1) begin : g_token
+      reg [TOKEN_W-1:0] data_q;
+
+      always @(posedge stage_clk[stage]) begin
+        data_q <= token_pipe[stage-1];
+      end
+
+      assign token_pipe[stage] = data_q;
+    end
+
+    for (stage = 1; stage <= PZL_DMP_HOLD_STAGE; stage = stage + 1) begin : g_first
+      reg data_q;
+
+      always @(posedge stage_clk[stage]) begin
+        data_q <= first_pipe[stage-1];
+      end
+
+      assign first_pipe[stage] = data_q;
+    end
+
+    for (stage = 1; stage <= PZL_DMP_EST_STAGE + 3; stage = stage + 1) begin : g_z_i
+      reg [PZL_DATA_W-1:0] data_q;
+
+      always @(posedge stage_clk[stage]) begin
+        data_q <= z_i_pipe[stage-1];
+      end
+
+      assign z_i_pipe[stage] = data_q;
+    end
+
+    for (stage = 1; stage <= PZL_DMP_EST_STAGE + 3; stage = stage + 1) begin : g_z_q
+      reg [PZL_DATA_W-1:0] data_q;
+
+      always @(posedge stage_clk[stage]) begin
+        data_q <= z_q_pipe[stage-1];
+      end
+
+      assign z_q_pipe[stage] = data_q;
+    end
+
+    for (stage = 2; stage <= PZL_DMP_EST_STAGE; stage = stage + 1) begin : g_scale
+      reg [PZL_DMP_GAIN_W-1:0] data_q;
+
+      always @(posedge stage_clk[stage]) begin
+        data_q <= scale_pipe[stage-1];
+      end
+
+      assign scale_pipe[stage] = data_q;
+    end
+  endgenerate
 
   // averages
   wire [   PZL_DMP_M2_W-1:0] m2_d1;
@@ -228,7 +256,8 @@ module pzl_demap #(
       .z_i_d0        (z_i_d0),
       .z_q_d0        (z_q_d0),
       .shift_d0      (est_cfg_d0[PZL_EST_SHIFT_LSB+:PZL_EST_SHIFT_W]),
-      .direct_restart(direct_restart),
+      .clear_valid   (clear_valid_d0),
+      .clear_slot    (head_load_slot),
       .slot_d10      (token_pipe[PZL_DMP_AVG_WRITE_STAGE][TOKEN_W-1-:SLOT_W]),
       .m2_d1         (m2_d1),
       .m4_d1         (m4_d1),
@@ -277,11 +306,9 @@ module pzl_demap #(
     endcase
   end
 
-  always @(posedge clk) begin
-    if (valid_d0) begin
-      constant_d1 <= constant_d0;
-      scale_d1    <= scale_d0;
-    end
+  always @(posedge stage_clk[1]) begin
+    constant_d1 <= constant_d0;
+    scale_d1    <= scale_d0;
   end
 
   // only the bits above 2^14 are kept
@@ -289,23 +316,56 @@ module pzl_demap #(
   wire [PZL_DMP_KS_W-1:0] scale_product_d1 = constant_d1 * scale_d1;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always @(posedge clk) begin
-    scale_pipe[2] <= scale_product_d1[PZL_DMP_KS_SHIFT+:PZL_DMP_GAIN_W];
-  end
+  assign scale_pipe[1] = scale_product_d1[PZL_DMP_KS_SHIFT+:PZL_DMP_GAIN_W];
 
-  // d35: radii of the token, a marked token loads them from the shadow
-  assign slot_d35 = token_pipe[PZL_DMP_RADII_STAGE][TOKEN_W-1-:SLOT_W];
-  assign load_d35 = valid_pipe[PZL_DMP_RADII_STAGE] && token_pipe[PZL_DMP_RADII_STAGE][2];
+  // d35: radii of the token, a loading token takes them from the shadow
+  wire [SLOT_W-1:0] slot_d34 = token_pipe[PZL_DMP_RADII_STAGE-1][TOKEN_W-1-:SLOT_W];
+  wire [SLOT_W-1:0] slot_d35 = token_pipe[PZL_DMP_RADII_STAGE][TOKEN_W-1-:SLOT_W];
+  wire              radii_token_load;
+  wire              radii_load_valid;
+  wire [SLOT_W-1:0] radii_load_slot;
+  // owed rows are watched by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_CARRIERS-1:0] radii_owed;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [PZL_DMP_RADII_W-1:0] shadow_radii_d35 = ctx_shadow_apsk[slot_d35*PZL_DMP_APSK_W+:PZL_DMP_RADII_W];
-  wire [PZL_DMP_RADII_W-1:0] active_radii_d35 = radii_active[slot_d35*PZL_DMP_RADII_W+:PZL_DMP_RADII_W];
+  pzl_cfg_load #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_radii_load (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctx_direct_apply(ctx_direct_apply),
+      .pre_valid       (valid_pipe[PZL_DMP_RADII_STAGE-1]),
+      .pre_slot        (slot_d34),
+      .token_valid     (valid_pipe[PZL_DMP_RADII_STAGE]),
+      .token_slot      (slot_d35),
+      .token_apply     (token_pipe[PZL_DMP_RADII_STAGE][2]),
+      .token_load      (radii_token_load),
+      .load_valid      (radii_load_valid),
+      .load_slot       (radii_load_slot),
+      .owed            (radii_owed)
+  );
+
+  wire [PZL_DMP_RADII_W-1:0] shadow_radii_d35 = ctx_shadow_apsk[radii_load_slot*PZL_DMP_APSK_W+:PZL_DMP_RADII_W];
+  wire [PZL_DMP_RADII_W-1:0] radii_row_d35;
+
+  pzl_ram_1r1w #(
+      .WIDTH(PZL_DMP_RADII_W),
+      .DEPTH(NUM_CARRIERS)
+  ) u_radii_ram (
+      .clk    (clk),
+      .rd_en  (valid_pipe[PZL_DMP_RADII_STAGE-1]),
+      .rd_addr(slot_d34),
+      .rd_data(radii_row_d35),
+      .wr_en  (radii_load_valid),
+      .wr_addr(radii_load_slot),
+      .wr_data(shadow_radii_d35)
+  );
 
   reg [PZL_DMP_RADII_W-1:0] radii_d36;
 
-  always @(posedge clk) begin
-    if (valid_pipe[PZL_DMP_RADII_STAGE]) begin
-      radii_d36 <= load_d35 ? shadow_radii_d35 : active_radii_d35;
-    end
+  always @(posedge stage_clk[PZL_DMP_RADII_STAGE+1]) begin
+    radii_d36 <= radii_token_load ? shadow_radii_d35 : radii_row_d35;
   end
 
   // d36 to d46: 8-PSK and 16-APSK metrics
@@ -315,6 +375,8 @@ module pzl_demap #(
 
   pzl_demap_metric u_metric (
       .clk          (clk),
+      .rst_n        (rst_n),
+      .valid_d36    (valid_pipe[PZL_DMP_METRIC_STAGE]),
       .mod_d36      (mod_d36),
       .z_i_d36      (z_i_pipe[PZL_DMP_METRIC_STAGE]),
       .z_q_d36      (z_q_pipe[PZL_DMP_METRIC_STAGE]),
@@ -329,7 +391,7 @@ module pzl_demap #(
   reg [PZL_DMP_F_W-1:0] factor_d45;
   reg [PZL_DMP_HOLD_EXP_W-1:0] exponent_d45;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[PZL_DMP_EST_STAGE+1]) begin
     factor_d45   <= scale_pipe[PZL_DMP_EST_STAGE] * gain_d44;
     exponent_d45 <= exponent_d44;
   end
@@ -356,7 +418,7 @@ module pzl_demap #(
   reg [PZL_DMP_F_SHIFT_W-1:0] factor_shift_d46;
   reg [PZL_DMP_HOLD_EXP_W-1:0] exponent_d46;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[PZL_DMP_EST_STAGE+2]) begin
     factor_d46       <= factor_d45;
     factor_shift_d46 <= excess_bits(factor_d45);
     exponent_d46     <= exponent_d45;
@@ -374,7 +436,7 @@ module pzl_demap #(
   reg [PZL_DMP_FM_W-1:0] mantissa_d47;
   reg [SHIFT_SUM_W-1:0]  round_shift_d47;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[PZL_DMP_EST_STAGE+3]) begin
     mantissa_d47    <= factor_shifted_d46[PZL_DMP_FM_W-1:0];
     round_shift_d47 <= (round_shift_full_d46 > PZL_DMP_ROUND_MAX) ? PZL_DMP_ROUND_MAX[SHIFT_SUM_W-1:0]
                                                                    : round_shift_full_d46;
@@ -409,21 +471,27 @@ module pzl_demap #(
   reg [PZL_NUM_LLR-1:0] hard_d49;
   reg [PZL_NUM_LLR-1:0] hard_d50;
 
-  always @(posedge clk) begin : loop_block_3
+  always @(posedge stage_clk[ROUND_STAGE]) begin : loop_block_3
     integer bit_index;
     for (bit_index = 0; bit_index < PZL_NUM_LLR; bit_index = bit_index + 1) begin
       product_d48[bit_index] <= coef_d47[bit_index] * mantissa_signed_d47;
     end
     round_shift_d48 <= round_shift_d47;
     hard_d48        <= hard_d47;
-    hard_d49        <= hard_d48;
-    hard_d50        <= hard_d49;
+  end
+
+  always @(posedge stage_clk[CLAMP_STAGE]) begin
+    hard_d49 <= hard_d48;
+  end
+
+  always @(posedge stage_clk[LLR_STAGE]) begin
+    hard_d50 <= hard_d49;
   end
 
   // d48: shift to half LLR steps
   reg signed [PZL_DMP_LLR_WIDE_W-1:0] half_d49[0:PZL_NUM_LLR-1];
 
-  always @(posedge clk) begin : loop_block_4
+  always @(posedge stage_clk[CLAMP_STAGE]) begin : loop_block_4
     integer bit_index;
     for (bit_index = 0; bit_index < PZL_NUM_LLR; bit_index = bit_index + 1) begin
       half_d49[bit_index] <= $signed({product_d48[bit_index], {PZL_DMP_LLR_PRE{1'b0}}}) >>> round_shift_d48;
@@ -446,7 +514,7 @@ module pzl_demap #(
 
   reg signed [PZL_DMP_CLAMP_W-1:0] half_d50[0:PZL_NUM_LLR-1];
 
-  always @(posedge clk) begin : loop_block_5
+  always @(posedge stage_clk[LLR_STAGE]) begin : loop_block_5
     integer bit_index;
     for (bit_index = 0; bit_index < PZL_NUM_LLR; bit_index = bit_index + 1) begin
       half_d50[bit_index] <= clamp(half_d49[bit_index]);
@@ -496,7 +564,7 @@ module pzl_demap #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[LLR_STAGE+1]) begin
     token_q <= token_d50;
     case (mod_d50)
       PZL_MOD_BPSK: begin

@@ -11,7 +11,8 @@ module pzl_demap_avg #(
     input  wire [                    15:0] z_i_d0,
     input  wire [                    15:0] z_q_d0,
     input  wire [                     3:0] shift_d0,
-    input  wire [        NUM_CARRIERS-1:0] direct_restart,
+    input  wire                            clear_valid,
+    input  wire [$clog2(NUM_CARRIERS)-1:0] clear_slot,
     input  wire [$clog2(NUM_CARRIERS)-1:0] slot_d10,
     output wire [                    24:0] m2_d1,
     output wire [                    37:0] m4_d1,
@@ -45,6 +46,23 @@ module pzl_demap_avg #(
     end
   end
 
+  // one clock gate per stage bank, opened by the token that enters the stage
+  wire [WRITE_STAGE:1] stage_load = {valid_pipe[WRITE_STAGE-1:1], valid_d0};
+  wire [WRITE_STAGE:1] stage_clk;
+
+  genvar stage;
+
+  generate
+    for (stage = 1; stage <= WRITE_STAGE; stage = stage + 1) begin : g_stage_gate
+      pzl_clock_gate u_stage_gate (
+          .clk        (clk),
+          .enable     (stage_load[stage]),
+          .test_enable(1'b0),
+          .gated_clk  (stage_clk[stage])
+      );
+    end
+  endgenerate
+
   // averages word, read in the cycle before d0 and written at the end of d10
   wire                        write_d10 = valid_pipe[WRITE_STAGE];
   wire [PZL_DMP_AVG_WORD_W-1:0] word_d0;
@@ -74,7 +92,7 @@ module pzl_demap_avg #(
       for (carrier = 0; carrier < NUM_CARRIERS; carrier = carrier + 1) begin
         if (write_d10 && (slot_d10 == carrier[SLOT_W-1:0])) begin
           word_valid[carrier] <= 1'b1;
-        end else if (direct_restart[carrier]) begin
+        end else if (clear_valid && (clear_slot == carrier[SLOT_W-1:0])) begin
           word_valid[carrier] <= 1'b0;
         end
       end
@@ -99,15 +117,13 @@ module pzl_demap_avg #(
   wire signed [PZL_DMP_ENERGY_W-1:0] square_q_d0 = z_q_signed_d0 * z_q_signed_d0;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always @(posedge clk) begin
-    if (valid_d0) begin
-      square_i_d1 <= square_i_d0[PZL_DMP_ENERGY_W-2:0];
-      square_q_d1 <= square_q_d0[PZL_DMP_ENERGY_W-2:0];
-      m2_q        <= empty_d0 ? {PZL_DMP_M2_W{1'b0}} : word_d0[PZL_DMP_AVG_M2_LSB+:PZL_DMP_M2_W];
-      m4_q        <= empty_d0 ? {PZL_DMP_M4_W{1'b0}} : word_d0[PZL_DMP_AVG_M4_LSB+:PZL_DMP_M4_W];
-      count_q     <= empty_d0 ? {PZL_DMP_COUNT_W{1'b0}} : word_d0[PZL_DMP_AVG_COUNT_LSB+:PZL_DMP_COUNT_W];
-      shift_d1    <= shift_d0;
-    end
+  always @(posedge stage_clk[1]) begin
+    square_i_d1 <= square_i_d0[PZL_DMP_ENERGY_W-2:0];
+    square_q_d1 <= square_q_d0[PZL_DMP_ENERGY_W-2:0];
+    m2_q        <= empty_d0 ? {PZL_DMP_M2_W{1'b0}} : word_d0[PZL_DMP_AVG_M2_LSB+:PZL_DMP_M2_W];
+    m4_q        <= empty_d0 ? {PZL_DMP_M4_W{1'b0}} : word_d0[PZL_DMP_AVG_M4_LSB+:PZL_DMP_M4_W];
+    count_q     <= empty_d0 ? {PZL_DMP_COUNT_W{1'b0}} : word_d0[PZL_DMP_AVG_COUNT_LSB+:PZL_DMP_COUNT_W];
+    shift_d1    <= shift_d0;
   end
 
   assign m2_d1    = m2_q;
@@ -138,24 +154,40 @@ module pzl_demap_avg #(
   reg [ PZL_EST_SHIFT_W-1:0] weight_d2;
   reg [    PZL_DMP_M2_W-1:0] m2_d2;
   reg [    PZL_DMP_M4_W-1:0] m4_d2;
-  reg [ PZL_DMP_COUNT_W-1:0] count_pipe[2:WRITE_STAGE];
-  reg [ PZL_EST_SHIFT_W-1:0] weight_pipe[3:WEIGHT_LAST_STAGE];
+  wire [PZL_DMP_COUNT_W-1:0] count_pipe[1:WRITE_STAGE];
+  wire [PZL_EST_SHIFT_W-1:0] weight_pipe[2:WEIGHT_LAST_STAGE];
 
-  always @(posedge clk) begin : loop_block_1
-    integer stage;
+  always @(posedge stage_clk[2]) begin
     energy_d2     <= square_i_d1 + square_q_d1;
     weight_d2     <= (count_bits_d1 < shift_d1) ? count_bits_d1 : shift_d1;
     m2_d2         <= m2_q;
     m4_d2         <= m4_q;
-    count_pipe[2] <= (count_d1 == COUNT_MAX) ? COUNT_MAX : count_d1 + 1'b1;
-    for (stage = 3; stage <= WRITE_STAGE; stage = stage + 1) begin
-      count_pipe[stage] <= count_pipe[stage-1];
-    end
-    weight_pipe[3] <= weight_d2;
-    for (stage = 4; stage <= WEIGHT_LAST_STAGE; stage = stage + 1) begin
-      weight_pipe[stage] <= weight_pipe[stage-1];
-    end
   end
+
+  assign count_pipe[1]  = (count_d1 == COUNT_MAX) ? COUNT_MAX : count_d1 + 1'b1;
+  assign weight_pipe[2] = weight_d2;
+
+  generate
+    for (stage = 2; stage <= WRITE_STAGE; stage = stage + 1) begin : g_count
+      reg [PZL_DMP_COUNT_W-1:0] data_q;
+
+      always @(posedge stage_clk[stage]) begin
+        data_q <= count_pipe[stage-1];
+      end
+
+      assign count_pipe[stage] = data_q;
+    end
+
+    for (stage = 3; stage <= WEIGHT_LAST_STAGE; stage = stage + 1) begin : g_weight
+      reg [PZL_EST_SHIFT_W-1:0] data_q;
+
+      always @(posedge stage_clk[stage]) begin
+        data_q <= weight_pipe[stage-1];
+      end
+
+      assign weight_pipe[stage] = data_q;
+    end
+  endgenerate
 
   // d2: clamp p2, first difference of M2
   wire [PZL_DMP_P2_W-1:0] p2_d2 = energy_d2[PZL_DMP_ENERGY_W-1] ? P2_MAX
@@ -163,22 +195,38 @@ module pzl_demap_avg #(
 
   reg  [        PZL_DMP_P2_W-1:0] p2_d3;
   reg  signed [      DIFF2_W-1:0] m2_difference_d3;
-  reg  [        PZL_DMP_M2_W-1:0] m2_pipe[3:M2_LAST_STAGE];
-  reg  [        PZL_DMP_M4_W-1:0] m4_pipe[3:WRITE_STAGE];
+  wire [        PZL_DMP_M2_W-1:0] m2_pipe[2:M2_LAST_STAGE];
+  wire [        PZL_DMP_M4_W-1:0] m4_pipe[2:WRITE_STAGE];
 
-  always @(posedge clk) begin : loop_block_2
-    integer stage;
+  always @(posedge stage_clk[3]) begin
     p2_d3            <= p2_d2;
     m2_difference_d3 <= $signed({2'b00, p2_d2, {PZL_DMP_AVG_FRAC{1'b0}}}) - $signed({2'b00, m2_d2});
-    m2_pipe[3]       <= m2_d2;
-    m4_pipe[3]       <= m4_d2;
-    for (stage = 4; stage <= M2_LAST_STAGE; stage = stage + 1) begin
-      m2_pipe[stage] <= m2_pipe[stage-1];
-    end
-    for (stage = 4; stage <= WRITE_STAGE; stage = stage + 1) begin
-      m4_pipe[stage] <= m4_pipe[stage-1];
-    end
   end
+
+  assign m2_pipe[2] = m2_d2;
+  assign m4_pipe[2] = m4_d2;
+
+  generate
+    for (stage = 3; stage <= M2_LAST_STAGE; stage = stage + 1) begin : g_m2
+      reg [PZL_DMP_M2_W-1:0] data_q;
+
+      always @(posedge stage_clk[stage]) begin
+        data_q <= m2_pipe[stage-1];
+      end
+
+      assign m2_pipe[stage] = data_q;
+    end
+
+    for (stage = 3; stage <= WRITE_STAGE; stage = stage + 1) begin : g_m4
+      reg [PZL_DMP_M4_W-1:0] data_q;
+
+      always @(posedge stage_clk[stage]) begin
+        data_q <= m4_pipe[stage-1];
+      end
+
+      assign m4_pipe[stage] = data_q;
+    end
+  endgenerate
 
   // half of the weight step, so that the averages round instead of drifting down
   function [DIFF4_W-1:0] half_step;
@@ -198,7 +246,7 @@ module pzl_demap_avg #(
   reg  [PZL_DMP_P4_W-1:0] p4_d4;
   reg  signed [DIFF2_W-1:0] m2_rounded_d4;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[4]) begin
     p4_d4         <= p4_d3;
     m2_rounded_d4 <= m2_difference_d3 + $signed(half_step_d3[DIFF2_W-1:0]);
   end
@@ -219,7 +267,7 @@ module pzl_demap_avg #(
   reg         [HIGH4_W-1:0] m4_target_high_d5;
   reg         [HIGH4_W-1:0] m4_current_high_d5;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[5]) begin
     m2_step_d5           <= m2_rounded_d4 >>> weight_pipe[4];
     m4_low_difference_d5 <= m4_low_difference_d4[LOW4_W-1:0];
     m4_borrow_d5         <= m4_low_difference_d4[LOW4_W];
@@ -228,18 +276,27 @@ module pzl_demap_avg #(
   end
 
   // d5: new M2, high half of the M4 difference
-  reg [PZL_DMP_M2_W-1:0] m2_next_pipe[6:WRITE_STAGE];
+  wire [PZL_DMP_M2_W-1:0] m2_next_pipe[5:WRITE_STAGE];
   reg [     DIFF4_W-1:0] m4_difference_d6;
 
-  always @(posedge clk) begin : loop_block_3
-    integer stage;
-    m2_next_pipe[6]  <= m2_pipe[5] + m2_step_d5[PZL_DMP_M2_W-1:0];
+  always @(posedge stage_clk[6]) begin
     m4_difference_d6 <= {m4_target_high_d5 - m4_current_high_d5 - {{(HIGH4_W - 1) {1'b0}}, m4_borrow_d5},
                          m4_low_difference_d5};
-    for (stage = 7; stage <= WRITE_STAGE; stage = stage + 1) begin
-      m2_next_pipe[stage] <= m2_next_pipe[stage-1];
-    end
   end
+
+  assign m2_next_pipe[5] = m2_pipe[5] + m2_step_d5[PZL_DMP_M2_W-1:0];
+
+  generate
+    for (stage = 6; stage <= WRITE_STAGE; stage = stage + 1) begin : g_m2_next
+      reg [PZL_DMP_M2_W-1:0] data_q;
+
+      always @(posedge stage_clk[stage]) begin
+        data_q <= m2_next_pipe[stage-1];
+      end
+
+      assign m2_next_pipe[stage] = data_q;
+    end
+  endgenerate
 
   // d6: rounding of the low half, where the half step of at most 2^14 lies
   /* verilator lint_off UNUSEDSIGNAL */
@@ -251,7 +308,7 @@ module pzl_demap_avg #(
   reg               m4_round_carry_d7;
   reg [HIGH4_W-1:0] m4_difference_high_d7;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[7]) begin
     m4_low_rounded_d7     <= m4_low_rounded_d6[LOW4_W-1:0];
     m4_round_carry_d7     <= m4_low_rounded_d6[LOW4_W];
     m4_difference_high_d7 <= m4_difference_d6[DIFF4_W-1:LOW4_W];
@@ -260,7 +317,7 @@ module pzl_demap_avg #(
   // d7: rounding of the high half
   reg signed [DIFF4_W-1:0] m4_rounded_d8;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[8]) begin
     m4_rounded_d8 <= {m4_difference_high_d7 + {{(HIGH4_W - 1) {1'b0}}, m4_round_carry_d7}, m4_low_rounded_d7};
   end
 
@@ -269,7 +326,7 @@ module pzl_demap_avg #(
   reg signed [DIFF4_W-1:0] m4_step_d9;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[9]) begin
     m4_step_d9 <= m4_rounded_d8 >>> weight_pipe[8];
   end
 
@@ -280,7 +337,7 @@ module pzl_demap_avg #(
   reg                 m4_sum_carry_d10;
   reg [M4_HIGH_W-1:0] m4_step_high_d10;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[10]) begin
     m4_low_next_d10  <= m4_low_next_d9[LOW4_W-1:0];
     m4_sum_carry_d10 <= m4_low_next_d9[LOW4_W];
     m4_step_high_d10 <= m4_step_d9[PZL_DMP_M4_W-1:LOW4_W];

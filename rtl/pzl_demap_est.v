@@ -52,17 +52,32 @@ module pzl_demap_est #(
     end
   end
 
+  // one clock gate per stage bank, opened by the token that enters the stage
+  wire [HOLD_STAGE+1:1] stage_load = {valid_pipe, valid_d0};
+  wire [HOLD_STAGE+1:1] stage_clk;
+
+  genvar stage;
+
+  generate
+    for (stage = 1; stage <= HOLD_STAGE + 1; stage = stage + 1) begin : g_stage_gate
+      pzl_clock_gate u_stage_gate (
+          .clk        (clk),
+          .enable     (stage_load[stage]),
+          .test_enable(1'b0),
+          .gated_clk  (stage_clk[stage])
+      );
+    end
+  endgenerate
+
   // d0: estimator fields
   reg [PZL_EST_FLOOR_W-1:0] floor_d1;
   reg [PZL_EST_M2MIN_W-1:0] m2_min_d1;
   reg [PZL_DMP_CONST_W-1:0] ka_factor_d1;
 
-  always @(posedge clk) begin
-    if (valid_d0) begin
-      floor_d1     <= floor_d0;
-      m2_min_d1    <= m2_min_d0;
-      ka_factor_d1 <= ka_factor_d0;
-    end
+  always @(posedge stage_clk[1]) begin
+    floor_d1     <= floor_d0;
+    m2_min_d1    <= m2_min_d0;
+    ka_factor_d1 <= ka_factor_d0;
   end
 
   // d1: hold decision and normalization
@@ -84,33 +99,64 @@ module pzl_demap_est #(
   reg  [  PZL_DMP_PAIR_W-1:0] pairs_d2;
   reg  [    PZL_DMP_M2_W-1:0] m2_d2;
   reg  [    PZL_DMP_M4_W-1:0] m4_d2;
-  reg                         use_estimate_pipe[2:HOLD_STAGE];
-  reg  [  PZL_DMP_PAIR_W-1:0] pairs_pipe[3:RECIP_STAGE + 1];
-  reg  [ PZL_EST_FLOOR_W-1:0] floor_pipe[2:FLOOR_STAGE];
-  reg  [ PZL_DMP_CONST_W-1:0] ka_factor_pipe[2:RADICAND_STAGE];
+  wire                        use_estimate_pipe[1:HOLD_STAGE];
+  wire [  PZL_DMP_PAIR_W-1:0] pairs_pipe[2:RECIP_STAGE + 1];
+  wire [ PZL_EST_FLOOR_W-1:0] floor_pipe[1:FLOOR_STAGE];
+  wire [ PZL_DMP_CONST_W-1:0] ka_factor_pipe[1:RADICAND_STAGE];
 
-  always @(posedge clk) begin : loop_block_1
-    integer stage;
-    pairs_d2      <= zero_pairs({1'b0, m2_d1});
-    m2_d2         <= m2_d1;
-    m4_d2         <= m4_d1;
-    floor_pipe[2] <= floor_d1;
-    use_estimate_pipe[2] <= (count_d1 >= PZL_DMP_VALID_COUNT) && (m2_d1 >= {1'b0, m2_min_d1, {PZL_DMP_AVG_FRAC{1'b0}}});
-    for (stage = 3; stage <= HOLD_STAGE; stage = stage + 1) begin
-      use_estimate_pipe[stage] <= use_estimate_pipe[stage-1];
-    end
-    for (stage = 3; stage <= FLOOR_STAGE; stage = stage + 1) begin
-      floor_pipe[stage] <= floor_pipe[stage-1];
-    end
-    ka_factor_pipe[2] <= ka_factor_d1;
-    for (stage = 3; stage <= RADICAND_STAGE; stage = stage + 1) begin
-      ka_factor_pipe[stage] <= ka_factor_pipe[stage-1];
-    end
-    pairs_pipe[3] <= pairs_d2;
-    for (stage = 4; stage <= RECIP_STAGE + 1; stage = stage + 1) begin
-      pairs_pipe[stage] <= pairs_pipe[stage-1];
-    end
+  always @(posedge stage_clk[2]) begin
+    pairs_d2 <= zero_pairs({1'b0, m2_d1});
+    m2_d2    <= m2_d1;
+    m4_d2    <= m4_d1;
   end
+
+  assign use_estimate_pipe[1] = (count_d1 >= PZL_DMP_VALID_COUNT)
+                                && (m2_d1 >= {1'b0, m2_min_d1, {PZL_DMP_AVG_FRAC{1'b0}}});
+  assign floor_pipe[1]        = floor_d1;
+  assign ka_factor_pipe[1]    = ka_factor_d1;
+  assign pairs_pipe[2]        = pairs_d2;
+
+  generate
+    for (stage = 2; stage <= HOLD_STAGE; stage = stage + 1) begin : g_use_estimate
+      reg data_q;
+
+      always @(posedge stage_clk[stage]) begin
+        data_q <= use_estimate_pipe[stage-1];
+      end
+
+      assign use_estimate_pipe[stage] = data_q;
+    end
+
+    for (stage = 2; stage <= FLOOR_STAGE; stage = stage + 1) begin : g_floor
+      reg [PZL_EST_FLOOR_W-1:0] data_q;
+
+      always @(posedge stage_clk[stage]) begin
+        data_q <= floor_pipe[stage-1];
+      end
+
+      assign floor_pipe[stage] = data_q;
+    end
+
+    for (stage = 2; stage <= RADICAND_STAGE; stage = stage + 1) begin : g_ka_factor
+      reg [PZL_DMP_CONST_W-1:0] data_q;
+
+      always @(posedge stage_clk[stage]) begin
+        data_q <= ka_factor_pipe[stage-1];
+      end
+
+      assign ka_factor_pipe[stage] = data_q;
+    end
+
+    for (stage = 3; stage <= RECIP_STAGE + 1; stage = stage + 1) begin : g_pairs
+      reg [PZL_DMP_PAIR_W-1:0] data_q;
+
+      always @(posedge stage_clk[stage]) begin
+        data_q <= pairs_pipe[stage-1];
+      end
+
+      assign pairs_pipe[stage] = data_q;
+    end
+  endgenerate
 
   // d2: normalized mantissa and M4 term
   localparam NORM4_W = PZL_DMP_M4_W + 4 * PZL_DMP_MAX_PAIRS;
@@ -125,25 +171,34 @@ module pzl_demap_est #(
   reg [    PZL_DMP_MANT_W-1:0] mantissa_d3;
   reg [PZL_DMP_RADICAND_W-2:0] x_d3;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[3]) begin
     mantissa_d3 <= m2_normalized_d2[PZL_DMP_MANT_LSB+:PZL_DMP_MANT_W];
     x_d3        <= x_overflow_d2 ? X_MAX : m4_normalized_d2[PZL_DMP_X_SHIFT+:PZL_DMP_RADICAND_W-1];
   end
 
   // d3: mantissa square
   reg [  2*PZL_DMP_MANT_W-1:0] mantissa_square_d4;
-  reg [    PZL_DMP_MANT_W-1:0] mantissa_pipe[4:ROOT_STAGE];
+  wire [   PZL_DMP_MANT_W-1:0] mantissa_pipe[3:ROOT_STAGE];
   reg [PZL_DMP_RADICAND_W-2:0] x_d4;
 
-  always @(posedge clk) begin : loop_block_2
-    integer stage;
+  always @(posedge stage_clk[4]) begin
     mantissa_square_d4 <= mantissa_d3 * mantissa_d3;
     x_d4               <= x_d3;
-    mantissa_pipe[4]   <= mantissa_d3;
-    for (stage = 5; stage <= ROOT_STAGE; stage = stage + 1) begin
-      mantissa_pipe[stage] <= mantissa_pipe[stage-1];
-    end
   end
+
+  assign mantissa_pipe[3] = mantissa_d3;
+
+  generate
+    for (stage = 4; stage <= ROOT_STAGE; stage = stage + 1) begin : g_mantissa
+      reg [PZL_DMP_MANT_W-1:0] data_q;
+
+      always @(posedge stage_clk[stage]) begin
+        data_q <= mantissa_pipe[stage-1];
+      end
+
+      assign mantissa_pipe[stage] = data_q;
+    end
+  endgenerate
 
   // d4: radicand clamped at zero
   wire signed [PZL_DMP_RADICAND_W-1:0] radicand_signed_d4 =
@@ -151,7 +206,7 @@ module pzl_demap_est #(
 
   reg [PZL_DMP_RADICAND_W-2:0] radicand_d5;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[RADICAND_STAGE]) begin
     radicand_d5 <= radicand_signed_d4[PZL_DMP_RADICAND_W-1] ? {(PZL_DMP_RADICAND_W - 1) {1'b0}}
                                                             : radicand_signed_d4[PZL_DMP_RADICAND_W-2:0];
   end
@@ -163,7 +218,7 @@ module pzl_demap_est #(
   reg [PZL_DMP_RADICAND_W-1:0] radicand_low_product_d6;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[RADICAND_STAGE+1]) begin
     radicand_high_product_d6 <= radicand_d5[PZL_DMP_RADICAND_W-2:HALF_W] * ka_factor_pipe[RADICAND_STAGE];
     radicand_low_product_d6  <= radicand_d5[HALF_W-1:0] * ka_factor_pipe[RADICAND_STAGE];
   end
@@ -175,7 +230,7 @@ module pzl_demap_est #(
 
   reg [PZL_DMP_RADICAND_W-1:0] radicand_d7;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[SQRT_IN_STAGE]) begin
     radicand_d7 <= radicand_overflow_d6 ? RADICAND_MAX
                    : {radicand_upper_d6[PZL_DMP_RADICAND_W-3:0],
                       radicand_low_product_d6[HALF_W-1:PZL_DMP_KA_SHIFT]};
@@ -187,16 +242,19 @@ module pzl_demap_est #(
   reg [PZL_DMP_MANT_W-1:0] noise_floor_d22;
   reg [PZL_DMP_MANT_W-1:0] noise_floor_d23;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[FLOOR_STAGE+1]) begin
     noise_floor_d22 <= (floor_shifted_d21 == {PZL_DMP_MANT_W{1'b0}}) ? {{(PZL_DMP_MANT_W - 1) {1'b0}}, 1'b1}
                                                                      : floor_shifted_d21;
+  end
+
+  always @(posedge stage_clk[ROOT_STAGE]) begin
     noise_floor_d23 <= noise_floor_d22;
   end
 
   // d22: mantissa above the noise floor, compared with the root in d23
   reg signed [PZL_DMP_MANT_W+1:0] floor_margin_d23;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[ROOT_STAGE]) begin
     floor_margin_d23 <= $signed({2'b00, mantissa_pipe[ROOT_STAGE-1]}) - $signed({2'b00, noise_floor_d22});
   end
 
@@ -241,16 +299,25 @@ module pzl_demap_est #(
                          < $signed({floor_margin_d23[PZL_DMP_MANT_W+1], floor_margin_d23});
 
   reg [PZL_DMP_MANT_W-1:0] noise_d24;
-  reg [PZL_DMP_ROOT_W-1:0] signal_pipe[NOISE_STAGE:RECIP_STAGE];
+  wire [PZL_DMP_ROOT_W-1:0] signal_pipe[ROOT_STAGE:RECIP_STAGE];
 
-  always @(posedge clk) begin : loop_block_6
-    integer stage;
+  always @(posedge stage_clk[NOISE_STAGE]) begin
     noise_d24 <= above_floor_d23 ? noise_difference_d23 : noise_floor_d23;
-    signal_pipe[NOISE_STAGE] <= signal_root;
-    for (stage = NOISE_STAGE + 1; stage <= RECIP_STAGE; stage = stage + 1) begin
-      signal_pipe[stage] <= signal_pipe[stage-1];
-    end
   end
+
+  assign signal_pipe[ROOT_STAGE] = signal_root;
+
+  generate
+    for (stage = NOISE_STAGE; stage <= RECIP_STAGE; stage = stage + 1) begin : g_signal
+      reg [PZL_DMP_ROOT_W-1:0] data_q;
+
+      always @(posedge stage_clk[stage]) begin
+        data_q <= signal_pipe[stage-1];
+      end
+
+      assign signal_pipe[stage] = data_q;
+    end
+  endgenerate
 
   // d24: normalize the noise power for the reciprocal
   function [PZL_DMP_EXP_W-1:0] leading_zeros;
@@ -271,16 +338,25 @@ module pzl_demap_est #(
   wire [PZL_DMP_EXP_W-1:0] noise_exponent_d24 = leading_zeros({1'b0, noise_d24});
 
   reg [PZL_DMP_ROOT_W-1:0] noise_normalized_d25;
-  reg [PZL_DMP_EXP_W-1:0]  noise_exponent_pipe[RECIP_IN_STAGE:RECIP_STAGE + 1];
+  wire [PZL_DMP_EXP_W-1:0] noise_exponent_pipe[NOISE_STAGE:RECIP_STAGE + 1];
 
-  always @(posedge clk) begin : loop_block_7
-    integer stage;
+  always @(posedge stage_clk[RECIP_IN_STAGE]) begin
     noise_normalized_d25 <= {1'b0, noise_d24} << noise_exponent_d24;
-    noise_exponent_pipe[RECIP_IN_STAGE] <= noise_exponent_d24;
-    for (stage = RECIP_IN_STAGE + 1; stage <= RECIP_STAGE + 1; stage = stage + 1) begin
-      noise_exponent_pipe[stage] <= noise_exponent_pipe[stage-1];
-    end
   end
+
+  assign noise_exponent_pipe[NOISE_STAGE] = noise_exponent_d24;
+
+  generate
+    for (stage = RECIP_IN_STAGE; stage <= RECIP_STAGE + 1; stage = stage + 1) begin : g_noise_exponent
+      reg [PZL_DMP_EXP_W-1:0] data_q;
+
+      always @(posedge stage_clk[stage]) begin
+        data_q <= noise_exponent_pipe[stage-1];
+      end
+
+      assign noise_exponent_pipe[stage] = data_q;
+    end
+  endgenerate
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire                      reciprocal_valid;
@@ -301,7 +377,7 @@ module pzl_demap_est #(
   // d38: read the held amplitude, a clear valid bit reads as zero
   reg [SLOT_W-1:0] slot_d39;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[AMP_STAGE]) begin
     slot_d39 <= slot_d38;
   end
 
@@ -350,7 +426,7 @@ module pzl_demap_est #(
   reg [PZL_DMP_ROOT_W-1:0] amplitude_q;
   reg [PZL_DMP_PAIR_W-1:0] pairs_q;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[AMP_STAGE+1]) begin
     amplitude_q <= used_amp_d39;
     pairs_q     <= used_pairs_d39;
   end
@@ -359,15 +435,21 @@ module pzl_demap_est #(
   assign pairs_d40     = pairs_q;
 
   // amplitude waits for the reciprocal
-  reg [PZL_DMP_ROOT_W-1:0] amplitude_pipe[AMP_STAGE + 1:RECIP_STAGE];
+  wire [PZL_DMP_ROOT_W-1:0] amplitude_pipe[AMP_STAGE:RECIP_STAGE];
 
-  always @(posedge clk) begin : loop_block_8
-    integer stage;
-    amplitude_pipe[AMP_STAGE+1] <= amplitude;
-    for (stage = AMP_STAGE + 2; stage <= RECIP_STAGE; stage = stage + 1) begin
-      amplitude_pipe[stage] <= amplitude_pipe[stage-1];
+  assign amplitude_pipe[AMP_STAGE] = amplitude;
+
+  generate
+    for (stage = AMP_STAGE + 1; stage <= RECIP_STAGE; stage = stage + 1) begin : g_amplitude
+      reg [PZL_DMP_ROOT_W-1:0] data_q;
+
+      always @(posedge stage_clk[stage]) begin
+        data_q <= amplitude_pipe[stage-1];
+      end
+
+      assign amplitude_pipe[stage] = data_q;
     end
-  end
+  endgenerate
 
   // d41: gain and Es/N0 products
   /* verilator lint_off UNUSEDSIGNAL */
@@ -375,7 +457,7 @@ module pzl_demap_est #(
   /* verilator lint_on UNUSEDSIGNAL */
   reg [2*PZL_DMP_ROOT_W-1:0] esn0_product_d42;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[RECIP_STAGE+1]) begin
     gain_product_d42 <= amplitude_pipe[RECIP_STAGE] * reciprocal;
     esn0_product_d42 <= signal_pipe[RECIP_STAGE] * reciprocal;
   end
@@ -389,7 +471,7 @@ module pzl_demap_est #(
   reg [    PZL_DMP_ESN0_W-1:0] esn0_d43;
   reg [            SLOT_W-1:0] slot_d43;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[HOLD_STAGE]) begin
     gain_d43     <= gain_product_d42[PZL_DMP_GAIN_SHIFT+:PZL_DMP_GAIN_W];
     exponent_d43 <= pairs_pipe[RECIP_STAGE+1] + noise_exponent_d42;
     esn0_d43     <= (|esn0_shifted_d42[2*PZL_DMP_ROOT_W-1:PZL_DMP_ESN0_W]) ? ESN0_MAX : esn0_shifted_d42[PZL_DMP_ESN0_W-1:0];
@@ -479,7 +561,7 @@ module pzl_demap_est #(
   reg [    PZL_DMP_GAIN_W-1:0] gain_q;
   reg [PZL_DMP_HOLD_EXP_W-1:0] exponent_q;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[HOLD_STAGE+1]) begin
     gain_q     <= used_gain_d43;
     exponent_q <= used_exponent_d43;
   end

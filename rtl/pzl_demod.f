@@ -20,6 +20,8 @@ rtl/pzl_ted.v
 rtl/pzl_cpr_detect.v
 rtl/pzl_cpr_loop.v
 rtl/pzl_cpr.v
+rtl/pzl_demap_project.v
+rtl/pzl_demap_maxlog.v
 rtl/pzl_demap_metric.v
 rtl/pzl_demap_avg.v
 rtl/pzl_demap_est.v

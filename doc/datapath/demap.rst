@@ -50,16 +50,18 @@ Per-carrier state
      - 2, 48
      - Active copy of the committed fields
 
-After reset every state reads as zero, and the active copy holds the ``CFG``
-reset value and zero constants.
+After reset every state reads as zero. The active copy has no reset value,
+because the direct apply that enables a carrier loads it before the
+carrier's first symbol.
 
 Storage
 ~~~~~~~
 
-The state is held in three arrays behind ``pzl_ram_1r1w``, one per write
-stage, and in flop rows. Stages are counted from ``d0``, the cycle after
-``cpr_valid``. Every read is issued one cycle ahead of the stage that uses the
-word, with the slot of the stage before (``cpr_slot`` for ``d0``).
+The state is held in five arrays behind ``pzl_ram_1r1w``, one per write
+stage and field group, and in flop rows. Stages are counted from ``d0``, the
+cycle after ``cpr_valid``. Every read is issued one cycle ahead of the stage
+that uses the word, with the slot of the stage before (``cpr_slot`` for
+``d0``).
 
 .. list-table::
    :header-rows: 1
@@ -90,29 +92,33 @@ word, with the slot of the stage before (``cpr_slot`` for ``d0``).
      - ``d43``
      - end of ``d43``
      - Flop rows with reset, read back over APB
-   * - active ``MOD``, ``APSK[47:32]``
-     - 18 bits
+   * - active configuration
+     - ``MOD``, ``APSK`` (50 bits)
      - ``d0``
      - end of ``d0``
-     - Flop rows with reset
-   * - active ``APSK[31:0]``
-     - 32 bits
+     - ``pzl_ram_1r1w``, flop rows (400 and 1,600 bits)
+   * - active radii
+     - ``APSK[31:0]`` (32 bits)
      - ``d35``
      - end of ``d35``
-     - Flop rows with reset
+     - ``pzl_ram_1r1w``, flop rows (256 and 1,024 bits)
 
 Each array has a valid bit per carrier in flops, cleared by reset and set by
 the first write of the carrier's word. While it is clear the word reads as
 zero, which is the reset state, so no output depends on the power-up content
-of the arrays. The averages' bit is also cleared by a direct apply that
-restarts the averages. Every array is below the 4,096 bits at which
+of the arrays. The averages' bit is also cleared by an owed load that restarts
+the averages. Every array is below the 4,096 bits at which
 ``pzl_ram_1r1w`` places register-file tiles, so all of them are gated flop
 rows in both builds.
 
-The active copy stays in flop rows because a direct apply loads any set of
-carriers in one cycle, and software can rewrite the shadows in the next.
-Each row is loaded from its own carrier's shadow, so the slot multiplexer is
-needed only to read it.
+The two active arrays have one write port each, and each is written by its
+own ``pzl_cfg_load`` at its load stage (``d0`` and ``d35``). Both are
+written only from ``ctx_shadow_cfg`` and ``ctx_shadow_apsk`` of the written
+row, selected by one slot multiplexer per stage that also serves the loading
+token. The configuration array keeps the radii as well, because the restart
+decision in ``d0`` compares all of ``APSK``. The arrays have no valid bit. A
+token that does not load always reads a row written since reset, which is
+asserted.
 
 A token writes each word at most 11 cycles after ``cpr_valid``, within the
 symbol-rate budget of ``2N - 2`` cycles, so the next token of the carrier,
@@ -121,20 +127,35 @@ at least ``2N`` cycles later, reads the new word. There is no bypass.
 Configuration
 ~~~~~~~~~~~~~
 
-A token with ``apply`` set loads the active copy of its carrier from
-``ctx_shadow_cfg`` and ``ctx_shadow_apsk`` and is processed with the new
-fields. ``MOD`` and ``APSK[47:32]`` are loaded in ``d0`` and the radii
-``APSK[31:0]`` in ``d35``, where the metrics take them, so no constant
-travels down the pipeline. This relies on the shadows of a pending carrier
-being locked until its marked symbol has reached the output FIFO.
-``dmp_applied_valid`` is high in the cycle after ``cpr_valid`` of that
-token. ``ctx_direct_apply`` loads the whole active copy in its own cycle.
-``LLR_SCALE`` and ``EST`` are sampled when the token enters the unit.
+A token with ``apply`` set takes ``MOD`` and ``APSK`` of its carrier from
+``ctx_shadow_cfg`` and ``ctx_shadow_apsk`` in ``d0`` and the radii again in
+``d35``, where the metrics use them, and writes both active rows. So no
+constant travels down the pipeline. This relies on the shadows of a pending
+carrier being locked until its marked symbol has reached the output FIFO,
+which the bound checker asserts for every marked token from ``d0`` until it
+leaves the unit. ``dmp_applied_valid`` is high in ``d0`` of a marked token
+only. ``LLR_SCALE`` and ``EST`` are sampled when the token enters the unit.
 
-The averages restart when a token has ``first`` set, and when an apply
-(marked or direct) changes ``MOD`` or the 16-APSK constants. A restart sets
-``count`` to 0. For a marked apply, the token that carries it already sees
-``count`` = 0.
+``ctx_direct_apply`` marks each flagged carrier as owing a load in both
+``pzl_cfg_load`` blocks. The owed row is written from the shadows at the
+load stage, either by the carrier's next token, which then also takes its
+fields from the shadows, or in the first cycle without a token in which the
+block's slot position is the carrier. Both loads of a carrier are done within
+the ``2N`` cycles for which ``pzl_ctx`` keeps the direct commit pending,
+which is asserted when pending clears. In a cycle without a token the
+configuration array reads the row of the next slot position, so that an
+owed load there can compare the old fields with the shadows.
+
+The averages restart when a token has ``first`` set, and when a load of the
+configuration array (marked or owed) changes ``MOD`` or ``APSK``. A restart
+sets ``count`` to 0. A loading token restarts its own averages, so it
+already sees ``count`` = 0. An owed load without a token clears the
+averages' valid bit of the carrier instead. No token of the carrier is in
+the unit between the direct apply and that load, so the carrier's next
+token sees the same averages as if they had been cleared at the direct
+apply. The first comparison after reset may see the power-up contents of
+the array, but it can at most clear a valid bit that reset has already
+cleared.
 
 ``ctx_shadow_apsk`` carries three unsigned Q2.14 constants that the ring
 ratio unit derives from ``RING`` (``gamma``): ``[15:0]`` the inner radius
@@ -398,6 +419,15 @@ Output and timing
 holds ``LLR0`` in ``[5:0]`` to ``LLR3`` in ``[23:18]`` with unused LLRs
 zero, ``dmp_hard`` bit ``i`` is ``b_i`` with unused bits zero, and
 ``dmp_mod``, ``dmp_apply``, ``dmp_tlock`` and ``dmp_clock`` are the token's.
+Every pipeline register bank has its own ``pzl_clock_gate``, opened by the
+valid of the token that enters the stage, so outside the cycles with
+``dmp_valid`` high the output fields keep the last token's values.
+
+The 8-PSK and 16-APSK metrics are computed in ``pzl_demap_metric``, which
+holds two layout blocks: ``pzl_demap_project`` (folded symbol, products
+and projections, ``d36`` to ``d39``) and ``pzl_demap_maxlog`` (ring
+products and terms, point metrics, maxima and differences, ``d39`` to
+``d47``). Each keeps its own stage valids.
 
 The averages meet the token in ``d0`` and are written ten cycles later,
 because the 40-bit difference, rounding and sum of the ``M4`` update each

@@ -228,6 +228,135 @@ module pzl_demap_est_checker (
 
 endmodule
 
+module pzl_demap_cfg_checker #(
+    parameter NUM_CARRIERS = 32
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic [     32*NUM_CARRIERS-1:0] ctx_shadow_cfg,
+    input logic [     48*NUM_CARRIERS-1:0] ctx_shadow_apsk,
+    input logic                            valid_d0,
+    input logic [$clog2(NUM_CARRIERS)-1:0] slot_d0,
+    input logic                            apply_d0,
+    input logic                            head_token_load,
+    input logic                            head_read,
+    input logic [$clog2(NUM_CARRIERS)-1:0] head_read_slot,
+    input logic                            head_load_valid,
+    input logic [$clog2(NUM_CARRIERS)-1:0] head_load_slot,
+    input logic                            valid_d35,
+    input logic [$clog2(NUM_CARRIERS)-1:0] slot_d35,
+    input logic                            radii_token_load,
+    input logic                            radii_read,
+    input logic [$clog2(NUM_CARRIERS)-1:0] radii_read_slot,
+    input logic                            radii_load_valid,
+    input logic [$clog2(NUM_CARRIERS)-1:0] radii_load_slot,
+    input logic                            dmp_valid,
+    input logic [$clog2(NUM_CARRIERS)-1:0] dmp_slot,
+    input logic                            dmp_apply
+);
+
+  `include "pzl_defs.vh"
+  `include "pzl_demap_defs.vh"
+
+  localparam FIELDS_W = 2 + PZL_DMP_APSK_W;
+
+  function automatic logic [FIELDS_W-1:0] shadow_fields(input int carrier);
+    return {ctx_shadow_cfg[32*carrier+PZL_CFG_MOD_LSB+:2], ctx_shadow_apsk[carrier*PZL_DMP_APSK_W+:PZL_DMP_APSK_W]};
+  endfunction
+
+  // the tile rule on both active-configuration arrays
+  pzl_demap_head_same_row :
+  assert property (@(posedge clk) !(head_read && head_load_valid && head_read_slot == head_load_slot))
+  else $error("pzl_demap: active row %0d read and written in one cycle", head_load_slot);
+
+  pzl_demap_radii_same_row :
+  assert property (@(posedge clk) !(radii_read && radii_load_valid && radii_read_slot == radii_load_slot))
+  else $error("pzl_demap: radii row %0d read and written in one cycle", radii_load_slot);
+
+  // a token that does not load reads a row written since reset
+  logic [NUM_CARRIERS-1:0] head_written;
+  logic [NUM_CARRIERS-1:0] radii_written;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_written  <= '0;
+      radii_written <= '0;
+    end else begin
+      if (head_load_valid) head_written[head_load_slot] <= 1'b1;
+      if (radii_load_valid) radii_written[radii_load_slot] <= 1'b1;
+    end
+  end
+
+  pzl_demap_head_row_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_d0 && !head_token_load |-> head_written[slot_d0])
+  else $error("pzl_demap: carrier %0d read an active row never loaded", slot_d0);
+
+  pzl_demap_radii_row_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_d35 && !radii_token_load |-> radii_written[slot_d35])
+  else $error("pzl_demap: carrier %0d read a radii row never loaded", slot_d35);
+
+  // the shadows a marked token loads in d0 and again in d35 hold until it leaves
+  logic [NUM_CARRIERS-1:0] marked_inside;
+  logic [FIELDS_W-1:0]     marked_fields[NUM_CARRIERS];
+  logic [NUM_CARRIERS-1:0] marked_changed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marked_inside <= '0;
+    end else begin
+      if (dmp_valid && dmp_apply) marked_inside[dmp_slot] <= 1'b0;
+      if (valid_d0 && apply_d0) begin
+        marked_inside[slot_d0] <= 1'b1;
+        marked_fields[slot_d0] <= shadow_fields(int'(slot_d0));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int carrier = 0; carrier < NUM_CARRIERS; carrier++) begin
+      marked_changed[carrier] = marked_inside[carrier] && (shadow_fields(carrier) != marked_fields[carrier]);
+    end
+  end
+
+  pzl_demap_marked_shadow_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) marked_changed == '0)
+  else $error("pzl_demap: shadow of carriers %b changed under a marked token", marked_changed);
+
+endmodule
+
+// bound at the top, where the commit state is visible
+module pzl_demap_owed_checker #(
+    parameter NUM_CARRIERS = 32
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [NUM_CARRIERS-1:0] ctx_pending,
+    input logic [NUM_CARRIERS-1:0] head_owed,
+    input logic [NUM_CARRIERS-1:0] radii_owed
+);
+
+  logic [NUM_CARRIERS-1:0] pending_q;
+  logic [NUM_CARRIERS-1:0] fell;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= ctx_pending;
+    end
+  end
+
+  assign fell = pending_q & ~ctx_pending;
+
+  pzl_demap_owed_at_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) (fell & (head_owed | radii_owed)) == '0)
+  else $error("pzl_demap: pending cleared for carriers %b before their active rows were written",
+              fell & (head_owed | radii_owed));
+
+endmodule
+
 bind pzl_demap pzl_demap_checker #(
     .NUM_CARRIERS(NUM_CARRIERS)
 ) u_pzl_demap_checker (
@@ -304,4 +433,41 @@ bind pzl_demap_est pzl_demap_rmw_checker #(
     .rd_addr(u_scale_ram.rd_addr),
     .wr_en  (u_scale_ram.wr_en),
     .wr_addr(u_scale_ram.wr_addr)
+);
+
+bind pzl_demap pzl_demap_cfg_checker #(
+    .NUM_CARRIERS(NUM_CARRIERS)
+) u_pzl_demap_cfg_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ctx_shadow_cfg  (ctx_shadow_cfg),
+    .ctx_shadow_apsk (ctx_shadow_apsk),
+    .valid_d0        (valid_d0),
+    .slot_d0         (slot_d0),
+    .apply_d0        (apply_d0),
+    .head_token_load (head_token_load),
+    .head_read       (u_head_ram.rd_en),
+    .head_read_slot  (u_head_ram.rd_addr),
+    .head_load_valid (head_load_valid),
+    .head_load_slot  (head_load_slot),
+    .valid_d35       (valid_pipe[PZL_DMP_RADII_STAGE]),
+    .slot_d35        (slot_d35),
+    .radii_token_load(radii_token_load),
+    .radii_read      (u_radii_ram.rd_en),
+    .radii_read_slot (u_radii_ram.rd_addr),
+    .radii_load_valid(radii_load_valid),
+    .radii_load_slot (radii_load_slot),
+    .dmp_valid       (dmp_valid),
+    .dmp_slot        (dmp_slot),
+    .dmp_apply       (dmp_apply)
+);
+
+bind pzl_demod pzl_demap_owed_checker #(
+    .NUM_CARRIERS(NUM_CARRIERS)
+) u_pzl_demap_owed_checker (
+    .clk        (clk),
+    .rst_n      (rst_n_sync),
+    .ctx_pending(ctx_pending),
+    .head_owed  (u_demap.head_owed),
+    .radii_owed (u_demap.radii_owed)
 );

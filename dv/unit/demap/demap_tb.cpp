@@ -100,6 +100,7 @@ class Bench {
       shadow_apsk_[slot] = 0;
       last_token_[slot] = -1000;
       last_apply_[slot] = -1000;
+      locked_until_[slot] = 0;
     }
     est_ = kEstReset;
     scale_ = kScaleReset;
@@ -194,10 +195,13 @@ class Bench {
     int direct = -1;
     if (random_config && (rng_() % 3000) == 0) {
       int candidate = static_cast<int>(rng_() % kCarriers);
-      if (static_cast<int64_t>(cycle_) - last_token_[candidate] > kLatency + 1 && candidate != slot) {
+      if (static_cast<int64_t>(cycle_) - last_token_[candidate] > kLatency + 1 && candidate != slot &&
+          static_cast<int64_t>(cycle_) >= locked_until_[candidate]) {
         randomize_shadow(candidate);
         drive();
         direct = candidate;
+        // the commit stays pending while the unit writes the owed rows, so the shadows hold for 2N cycles
+        locked_until_[candidate] = static_cast<int64_t>(cycle_) + 2 * kCarriers + 1;
         top_->ctx_direct_apply = 1u << candidate;
         needs_first_[candidate] = (rng_() % 2) == 0;
       }
@@ -212,7 +216,8 @@ class Bench {
       bits = symbol(slot, &z_i, &z_q);
       // the shadow of a carrier is locked while its marked token is in the unit
       bool apply = random_config && (rng_() % 300) == 0 &&
-                   static_cast<int64_t>(cycle_) - last_apply_[slot] > kLatency + 1;
+                   static_cast<int64_t>(cycle_) - last_apply_[slot] > kLatency + 1 &&
+                   static_cast<int64_t>(cycle_) >= locked_until_[slot];
       if (apply) {
         last_apply_[slot] = static_cast<int64_t>(cycle_);
         randomize_shadow(slot);
@@ -462,6 +467,7 @@ class Bench {
   uint32_t scale_;
   int64_t last_token_[kCarriers];
   int64_t last_apply_[kCarriers];
+  int64_t locked_until_[kCarriers];
   bool enabled_[kCarriers] = {};
   bool needs_first_[kCarriers] = {};
   Signal signals_[kCarriers];

@@ -4,10 +4,13 @@ DEMAP_TEST_CARRIERS := 8
 DEMAP_TEST_SOURCES := \
 	rtl/pzl_clock_gate.v \
 	rtl/pzl_ram_1r1w.v \
+	rtl/pzl_cfg_load.v \
 	rtl/pzl_sqrt.v \
 	rtl/pzl_recip.v \
 	rtl/pzl_demap_avg.v \
 	rtl/pzl_demap_est.v \
+	rtl/pzl_demap_project.v \
+	rtl/pzl_demap_maxlog.v \
 	rtl/pzl_demap_metric.v \
 	rtl/pzl_demap.v \
 	$(TECH_FILES) \
