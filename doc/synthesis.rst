@@ -12,8 +12,8 @@ layout will achieve.
 Running
 -------
 
-``make synth`` synthesizes the top and the eight units and prints a table
-of the results. ``make synth-<module>`` runs one of them, for example
+``make synth`` synthesizes the top, the layout sub-blocks and the seven
+units and prints a table of the results. ``make synth-<module>`` runs one of them, for example
 ``make synth-pzl_interp``. A unit takes a few minutes and the top about half
 an hour. At most ``SYN_JOBS`` = 2 runs are in flight, and each passes at
 most four cores to the flow. The flow is started without the jobserver of
@@ -29,7 +29,7 @@ would otherwise run synthesis twice at once on the same files.
    * - ``make synth``
      - All targets, then ``build/syn/summary_n32.md``
    * - ``make synth-units``
-     - The eight units only
+     - The layout sub-blocks and the units, without the top
    * - ``SYN_REUSE=1 syn/run.sh <module> 32 2``
      - The checks and timing again on an existing netlist
    * - ``build/syn/<module>_n32/``
@@ -125,9 +125,8 @@ separately on the elaborated RTL.
   tiles, or the netlist has a different number of tiles than the RTL.
 * The netlist has a different number of ``ICGx1_ASAP7_75t_R`` cells than
   there are ``pzl_clock_gate`` instances.
-* A unit has more than 40,000 cells. ``pzl_mf`` is laid out as two
-  ``pzl_mf_rail`` blocks and the rest, so the limit applies to the rail and
-  to ``pzl_mf`` without its rails.
+* A layout block has more than 40,000 cells, or the module has no layout
+  plan in ``syn/check.py`` (see Layout blocks below).
 * The worst setup slack is negative.
 
 Results

@@ -8,8 +8,40 @@ from pathlib import Path
 
 FLOP_LIMIT = 4096
 CELL_LIMIT = 40000
-TOP = "pzl_demod"
 FLOP_TYPES = ("$dff", "$adff", "$sdff", "$dffe", "$adffe", "$sdffe", "$sdffce", "$aldff", "$aldffe", "$dffsr", "$dffsre")
+
+# every synthesized module is laid out whole or as the listed sub-blocks,
+# each run on its own, plus the rest
+LAYOUT_PLANS = {
+    "pzl_demod": {
+        "pzl_ingress": 1,
+        "pzl_mf": 1,
+        "pzl_interp": 1,
+        "pzl_ted": 1,
+        "pzl_cpr": 1,
+        "pzl_demap": 1,
+        "pzl_ctx": 1,
+    },
+    "pzl_ingress": {},
+    "pzl_mf": {"pzl_mf_rail": 2},
+    "pzl_mf_rail": {},
+    "pzl_interp": {},
+    "pzl_ted": {"pzl_ted_lock": 1, "pzl_cordic": 1, "pzl_ted_norm_recip": 1},
+    "pzl_ted_lock": {},
+    "pzl_cordic": {},
+    "pzl_ted_norm_recip": {},
+    "pzl_cpr": {"pzl_cpr_detect": 1},
+    "pzl_cpr_detect": {},
+    "pzl_demap": {"pzl_demap_project": 1, "pzl_demap_maxlog": 1, "pzl_demap_est": 1, "pzl_demap_avg": 1},
+    "pzl_demap_metric": {"pzl_demap_project": 1, "pzl_demap_maxlog": 1},
+    "pzl_demap_project": {},
+    "pzl_demap_maxlog": {},
+    "pzl_demap_est": {},
+    "pzl_demap_avg": {},
+    "pzl_ctx": {"pzl_ctx_apb": 1},
+    "pzl_ctx_apb": {},
+    "pzl_ctx_egress": {},
+}
 LATCH_CELLS = re.compile(r"^(DHLx|DLLx)")
 NETLIST_CELL = re.compile(r"^\s*([A-Za-z]\w*)\s+(\\\S+|\w+)\s*\(")
 
@@ -59,12 +91,95 @@ def netlist_cells(text):
     return cells, flop_groups
 
 
+def cell_breakdown(text, total):
+    """Mapped cells by kind. ABC merges the arithmetic and the multiplexers
+    of a flattened netlist, so they stay one figure."""
+    kinds = defaultdict(int)
+    for line in text.splitlines():
+        match = NETLIST_CELL.match(line)
+        if not match or match.group(1) == "module":
+            continue
+        cell, instance = match.group(1), match.group(2)
+        if cell.startswith("ASYNC_DFF"):
+            kinds["reset_flops"] += 1
+        elif cell.startswith("DFF"):
+            kinds["array_flops" if ".g_flops." in instance else "pipeline_flops"] += 1
+        elif cell == "ICGx1_ASAP7_75t_R":
+            kinds["clock_gates"] += 1
+        elif cell.startswith("fakeregfile_"):
+            kinds["tiles"] += 1
+    kinds["combinational"] = total - sum(kinds.values())
+    return dict(kinds)
+
+
+def rtl_operators(stat_text):
+    """Word-level operators of the elaborated design, from its hierarchy total."""
+    section = stat_text.split("=== design hierarchy ===")[-1]
+    operators = defaultdict(int)
+    for line in section.splitlines():
+        entry = re.match(r"^\s+(\d+)\s+\$(\w+?)_(\d+)$", line)
+        if not entry:
+            continue
+        count, kind, width = int(entry.group(1)), entry.group(2), int(entry.group(3))
+        if kind in ("mul", "macc"):
+            operators["multipliers"] += count
+        elif kind in ("add", "sub", "neg", "alu"):
+            operators["adder_bits"] += count * width
+        elif kind in ("mux", "pmux", "bmux", "shiftx", "shl", "shr", "sshl", "sshr", "shift"):
+            operators["mux_bits"] += count * width
+    return dict(operators)
+
+
 def cell_total(stat_text):
     for line in stat_text.splitlines():
         match = re.match(r"^\s+(\d+)\s+\S+\s+cells$", line)
         if match:
             return int(match.group(1))
     return None
+
+
+def layout_blocks(top, cells, results):
+    """Cells per layout block of top and the problems found, with results
+    mapping each module name to the contents of its result.json."""
+    if top not in LAYOUT_PLANS:
+        return {}, [f"no layout plan for {top}"]
+    if cells is None:
+        return {}, [f"layout size of {top} unknown without a cell count"]
+    blocks = {}
+    problems = []
+    rest = cells
+    for block, count in LAYOUT_PLANS[top].items():
+        block_cells = results.get(block, {}).get("cells")
+        if block_cells is None:
+            problems.append(f"layout size unknown without a synthesis result of {block}")
+            continue
+        rest -= count * block_cells
+        inner_blocks, inner_problems = layout_blocks(block, block_cells, results)
+        blocks.update(inner_blocks)
+        problems += inner_problems
+    if problems:
+        return blocks, problems
+    name = f"{top} rest" if LAYOUT_PLANS[top] else top
+    blocks[name] = rest
+    if rest > CELL_LIMIT:
+        problems.append(f"layout block {name} has {rest} cells, above the {CELL_LIMIT} limit")
+    return blocks, problems
+
+
+def plan_members(top):
+    members = set()
+    for block in LAYOUT_PLANS.get(top, {}):
+        members |= {block} | plan_members(block)
+    return members
+
+
+def read_results(folder, carriers, names):
+    results = {}
+    for name in names:
+        text = read_text(Path(folder) / f"{name}_n{carriers}" / "result.json")
+        if text:
+            results[name] = json.loads(text)
+    return results
 
 
 def main():
@@ -146,6 +261,10 @@ def main():
         result["flops"] = sum(count for cell, count in cells.items() if cell.startswith("DFF"))
         result["tiles"] = sum(count for cell, count in cells.items() if cell.startswith("fakeregfile_"))
         result["clock_gates"] = cells.get("ICGx1_ASAP7_75t_R", 0)
+        if result["cells"] is not None:
+            result["breakdown"] = cell_breakdown(netlist, result["cells"])
+        if rtl_stat:
+            result["rtl_operators"] = rtl_operators(rtl_stat)
         if any(LATCH_CELLS.match(cell) for cell in cells):
             problems.append("latch cells in the netlist")
         if "OPENROAD_CLKGATE" in cells or any(cell.startswith("pzl_clock_gate") for cell in cells):
@@ -164,9 +283,13 @@ def main():
         ]
         for bits, name in large:
             problems.append(f"register {name} holds {bits} bits outside pzl_ram_1r1w")
-        # pzl_mf is laid out as its rails plus the rest, which syn/summary.py checks
-        if args.top not in (TOP, "pzl_mf") and result["cells"] is not None and result["cells"] > CELL_LIMIT:
-            problems.append(f"{result['cells']} cells, above the {CELL_LIMIT} layout limit")
+        # sub-blocks are read from their own runs, and syn/summary.py checks again after all runs
+        carriers = out.name.rsplit("_n", 1)[-1]
+        blocks, layout_problems = layout_blocks(
+            args.top, result["cells"], read_results(out.parent, carriers, plan_members(args.top))
+        )
+        result["layout_blocks"] = blocks
+        result["layout_problems"] = layout_problems
     else:
         problems.append("no netlist")
 
@@ -185,16 +308,16 @@ def main():
     else:
         problems.append("no timing report")
 
-    result["status"] = "fail" if problems else "pass"
+    result["status"] = "fail" if problems or result.get("layout_problems") else "pass"
     (out / "result.json").write_text(json.dumps(result, indent=2) + "\n")
 
     print(
         f"synth {args.top}: {result['status']}, cells {result.get('cells')}, "
         f"slack {result.get('slack')} ps, depth {result.get('depth')}"
     )
-    for problem in problems:
+    for problem in problems + result.get("layout_problems", []):
         print(f"synth {args.top}: {problem}")
-    return 1 if problems else 0
+    return 1 if result["status"] == "fail" else 0
 
 
 if __name__ == "__main__":

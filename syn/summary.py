@@ -4,7 +4,8 @@ import json
 import sys
 from pathlib import Path
 
-CELL_LIMIT = 40000
+from check import layout_blocks, plan_members, read_results
+
 COLUMNS = ("top", "status", "cells", "layout_cells", "flops", "tiles", "clock_gates", "slack", "depth", "start", "end")
 
 
@@ -16,38 +17,33 @@ def main():
     args = parser.parse_args()
 
     rows = []
-    failed = 0
     for target in args.targets:
         path = Path(args.dir) / f"{target}_n{args.carriers}" / "result.json"
         if path.is_file():
             result = json.loads(path.read_text())
         else:
             result = {"top": target, "status": "not run", "problems": ["no result"]}
-        if result["status"] != "pass":
-            failed += 1
         rows.append(result)
 
-    # the matched filter wrapper is laid out apart from its two rails
-    results = {result["top"]: result for result in rows}
-    if "pzl_mf" in results and results["pzl_mf"].get("cells") is not None:
-        mf = results["pzl_mf"]
-        rail = results.get("pzl_mf_rail", {}).get("cells")
-        if rail is None:
-            mf["problems"].append("layout size unknown without pzl_mf_rail")
-        else:
-            mf["layout_cells"] = mf["cells"] - 2 * rail
-            if mf["layout_cells"] > CELL_LIMIT:
-                mf["problems"].append(f"{mf['layout_cells']} cells outside the rails, above {CELL_LIMIT}")
-        if mf["problems"] and mf["status"] == "pass":
-            mf["status"] = "fail"
-            failed += 1
+    # layout blocks again now that every sub-block run has finished
+    for result in rows:
+        if result.get("cells") is None:
+            continue
+        members = plan_members(result["top"])
+        results = read_results(args.dir, args.carriers, members)
+        blocks, problems = layout_blocks(result["top"], result["cells"], results)
+        result["layout_blocks"] = blocks
+        result["layout_problems"] = problems
+        result["layout_cells"] = max(blocks.values()) if blocks and not problems else ""
+        result["status"] = "fail" if result.get("problems") or problems else "pass"
+    failed = sum(1 for result in rows if result["status"] != "pass")
 
     lines = ["| " + " | ".join(COLUMNS) + " |", "|" + " --- |" * len(COLUMNS)]
     for result in rows:
         lines.append("| " + " | ".join(str(result.get(column, "")) for column in COLUMNS) + " |")
     lines.append("")
     for result in rows:
-        for problem in result.get("problems", []):
+        for problem in result.get("problems", []) + result.get("layout_problems", []):
             lines.append(f"{result['top']}: {problem}")
     text = "\n".join(lines) + "\n"
     (Path(args.dir) / f"summary_n{args.carriers}.md").write_text(text)

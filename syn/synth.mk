@@ -1,7 +1,10 @@
 SYN_DIR := build/syn
 SYN_CARRIERS ?= 32
-SYN_UNITS := pzl_ingress pzl_mf_rail pzl_mf pzl_interp pzl_ted pzl_cpr pzl_demap pzl_ctx
-SYN_TARGETS := pzl_demod $(SYN_UNITS)
+SYN_UNITS := pzl_ingress pzl_mf pzl_interp pzl_ted pzl_cpr pzl_demap pzl_ctx
+# layout sub-blocks of the units, each synthesized on its own
+SYN_BLOCKS := pzl_mf_rail pzl_ted_lock pzl_cordic pzl_ted_norm_recip pzl_cpr_detect \
+  pzl_demap_project pzl_demap_maxlog pzl_demap_est pzl_demap_avg pzl_ctx_apb
+SYN_TARGETS := pzl_demod $(SYN_BLOCKS) $(SYN_UNITS)
 SYN_JOBS ?= 2
 SYN_CORES ?= $(shell n=$$(nproc); if [ $$n -gt 4 ]; then echo 4; else echo $$n; fi)
 PYTHON ?= python3
@@ -16,8 +19,9 @@ synth:
 	$(PYTHON) syn/summary.py --dir $(SYN_DIR) --carriers $(SYN_CARRIERS) $(SYN_TARGETS)
 
 synth-units:
-	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(SYN_JOBS) $(addprefix synth-,$(SYN_UNITS))
-	$(PYTHON) syn/summary.py --dir $(SYN_DIR) --carriers $(SYN_CARRIERS) $(SYN_UNITS)
+	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(SYN_JOBS) \
+	  $(addprefix synth-,$(SYN_BLOCKS) $(SYN_UNITS))
+	$(PYTHON) syn/summary.py --dir $(SYN_DIR) --carriers $(SYN_CARRIERS) $(SYN_BLOCKS) $(SYN_UNITS)
 
 $(addprefix synth-,$(SYN_TARGETS)): synth-%:
 	syn/run.sh $* $(SYN_CARRIERS) $(SYN_CORES)
