@@ -100,7 +100,7 @@ def cell_breakdown(text, total):
         if not match or match.group(1) == "module":
             continue
         cell, instance = match.group(1), match.group(2)
-        if cell.startswith("ASYNC_DFF"):
+        if cell.startswith("ASYNC_DFF") or cell.startswith("DFFASR"):
             kinds["reset_flops"] += 1
         elif cell.startswith("DFF"):
             kinds["array_flops" if ".g_flops." in instance else "pipeline_flops"] += 1
