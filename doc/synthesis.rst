@@ -192,12 +192,40 @@ fails at either size.
      - 907
      - 44,195, 812
    * - ``pzl_demap``
-     - 113,574
-     - 16,971
+     - 116,494
+     - 18,470
      - 0
-     - 195
-     - 665
-     - 93,737, 592
+     - 314
+     - 660
+     - not run
+   * - ``pzl_demap_project``
+     - 11,362
+     - 786
+     - 0
+     - 3
+     - 577
+     - not run
+   * - ``pzl_demap_maxlog``
+     - 35,748
+     - 2,505
+     - 0
+     - 8
+     - 369
+     - not run
+   * - ``pzl_demap_est``
+     - 25,434
+     - 5,226
+     - 0
+     - 142
+     - 1,072
+     - not run
+   * - ``pzl_demap_avg``
+     - 16,213
+     - 3,846
+     - 0
+     - 43
+     - 689
+     - not run
    * - ``pzl_ctx``
      - 53,010
      - 9,884
@@ -219,6 +247,12 @@ fails at either size.
      - 41
      - 1,124
      - 2,114, not recorded
+
+The ``pzl_demap`` rows are from this version of the RTL, with the active
+configuration in arrays, the stage clock gates and the metrics split in
+two. Before this change ``pzl_demap`` had 113,574 cells, 16,971 flops, 195
+clock gates and +665 ps at 32 carriers and 93,737 cells and +592 ps at 8.
+The small build was not run again.
 
 The ``pzl_ted`` figures are from its RTL one commit before the final one,
 which makes the active rows load from their own carrier's shadow and was not
@@ -254,60 +288,189 @@ What remains in each unit is mostly datapath and pipeline.
        copy (1,568 flop bits), the detector products and lock metric (about
        16,000 generic cells in ``pzl_cpr_detect``) and the loop
    * - ``pzl_demap``
-     - ``pzl_demap_metric`` (about 45,900 generic cells, 25 multipliers),
-       the LLR and scale products with the active copy (about 27,300), the
-       estimator with ``pzl_sqrt`` and ``pzl_recip`` (about 22,700) and the
-       averages with their array (about 15,700)
+     - ``pzl_demap_maxlog`` (35,748) and ``pzl_demap_project`` (11,362),
+       the estimator with ``pzl_sqrt`` and ``pzl_recip`` (25,434), the
+       averages with their array (16,213), and the LLR and scale products
+       with the two active arrays and the token pipeline (27,737 by
+       difference)
    * - ``pzl_ctx``
      - ``pzl_ctx_apb`` with about 6,400 shadow flops and the APB read
        multiplexer (31,068), and commit, statistics, ring-ratio unit and
        egress (about 21,900 by difference)
 
-Layout size
------------
+Layout blocks
+-------------
 
-``pzl_ingress``, ``pzl_mf_rail``, ``pzl_mf`` without its rails (about
-13,200 cells), ``pzl_interp`` and ``pzl_ctx_egress`` fit a 40,000-cell
-layout run. ``pzl_ted``, ``pzl_cpr``, ``pzl_demap`` and ``pzl_ctx`` are still
-over the limit at 32 carriers, and ``pzl_ted``, ``pzl_cpr`` and
-``pzl_demap`` also at 8. Their arrays are now mostly flop rows below the
-4,096-bit tile threshold, and most of their cells are arithmetic and
-pipeline registers, so they must be laid out as named sub-blocks.
-
-Each unit's active configuration stays in flop rows with a slot read
-multiplexer (``pzl_interp`` 1,056 bits, ``pzl_ted`` about 1,600,
-``pzl_cpr`` 1,568, ``pzl_demap`` 1,600). A direct apply loads any set of
-carriers in one cycle and the shadows may be written again in the next
-cycle, so a one-write-port array cannot hold the active copy. Moving it needs
-``pzl_ctx`` to issue one direct apply per cycle or to hold the shadows
-longer, which changes the pending timing seen over APB.
-
-Candidate sub-blocks synthesized alone with ``syn/run.sh <module> 32 2``
-(the script behind ``make synth-<module>``) at 32 carriers gave
-``pzl_ctx_apb`` 31,068 cells (+871 ps), ``pzl_ted_lock`` 20,757 (+572 ps),
-``pzl_cordic`` 19,377 (+1,258 ps), ``pzl_ted_norm_recip`` 15,911
-(+608 ps), ``pzl_cpr_detect`` 16,729 (+617 ps) and ``pzl_demap_metric``
-46,455 (+447 ps, over the limit). By difference, the rest of ``pzl_ted``
-is about 30,700 cells, the rest of ``pzl_cpr`` about 35,600 and the rest
-of ``pzl_ctx`` about 21,900, so only ``pzl_demap`` has no split under the
-limit yet.
+Layout runs block by block at 32 carriers, and every layout block must have
+at most 40,000 cells. Each synthesized module has a layout plan in
+``LAYOUT_PLANS`` of ``syn/check.py``. A module is either laid out whole or
+as the listed sub-blocks plus the rest, and a sub-block may have a plan of
+its own. Every sub-block is synthesized on its own, and the rest is the
+module's cells less those of its sub-blocks. ``syn/check.py`` reads the
+sub-blocks' ``result.json``, so they must have run first, and
+``syn/summary.py`` repeats the check once every run of ``make synth`` has
+finished. The check fails when a layout block is over the limit, when a
+sub-block has no result, or when a module has no plan. The flow flattens
+each run, so the rest is the difference of two separate syntheses and not a
+count of its own cells. For ``pzl_demod`` the difference is below zero,
+because the units synthesized alone keep logic that the flattened top
+removes, and it says nothing about the top's own cells (the reset
+synchronizer and the wiring).
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 24 18 14 44
 
-   * - Unit
-     - Proposed layout sub-blocks
-   * - ``pzl_ted``
-     - ``pzl_cordic``, ``pzl_ted_norm_recip``, ``pzl_ted_lock`` and the rest
-   * - ``pzl_cpr``
-     - ``pzl_cpr_detect`` and the rest
+   * - Layout block
+     - Module
+     - Cells (32)
+     - Source
+   * - ``pzl_ingress``
+     - ``pzl_ingress``
+     - 10,102
+     - ``make synth-pzl_ingress``, before this change
+   * - ``pzl_mf_rail``, twice
+     - ``pzl_mf``
+     - 34,494
+     - ``make synth-pzl_mf_rail``, before this change
+   * - rest of ``pzl_mf``
+     - ``pzl_mf``
+     - 13,177
+     - ``make synth-pzl_mf`` less two rails, before this change
+   * - ``pzl_interp``
+     - ``pzl_interp``
+     - 26,480
+     - ``make synth-pzl_interp``, before this change
+   * - ``pzl_ted_lock``
+     - ``pzl_ted``
+     - 20,757
+     - ``make synth-pzl_ted_lock``, before this change
+   * - ``pzl_cordic``
+     - ``pzl_ted``
+     - 19,377
+     - ``make synth-pzl_cordic``, before this change
+   * - ``pzl_ted_norm_recip``
+     - ``pzl_ted``
+     - 15,911
+     - ``make synth-pzl_ted_norm_recip``, before this change
+   * - rest of ``pzl_ted``
+     - ``pzl_ted``
+     - 30,677
+     - ``make synth-pzl_ted`` less its sub-blocks, before this change
+   * - ``pzl_cpr_detect``
+     - ``pzl_cpr``
+     - 16,729
+     - ``make synth-pzl_cpr_detect``, before this change
+   * - rest of ``pzl_cpr``
+     - ``pzl_cpr``
+     - 35,621
+     - ``make synth-pzl_cpr`` less ``pzl_cpr_detect``, before this change
+   * - ``pzl_demap_project``
+     - ``pzl_demap``
+     - 11,362
+     - ``make synth-pzl_demap_project``
+   * - ``pzl_demap_maxlog``
+     - ``pzl_demap``
+     - 35,748
+     - ``make synth-pzl_demap_maxlog``
+   * - ``pzl_demap_est``
+     - ``pzl_demap``
+     - 25,434
+     - ``make synth-pzl_demap_est``
+   * - ``pzl_demap_avg``
+     - ``pzl_demap``
+     - 16,213
+     - ``make synth-pzl_demap_avg``
+   * - rest of ``pzl_demap``
+     - ``pzl_demap``
+     - 27,737
+     - ``make synth-pzl_demap`` less its sub-blocks
+   * - ``pzl_ctx_apb``
+     - ``pzl_ctx``
+     - 31,068
+     - ``make synth-pzl_ctx_apb``, before this change
+   * - rest of ``pzl_ctx``
+     - ``pzl_ctx``
+     - 21,942
+     - ``make synth-pzl_ctx`` less ``pzl_ctx_apb``, before this change
+
+``pzl_demap_metric`` holds ``pzl_demap_project`` and ``pzl_demap_maxlog``
+and nothing else, so it is not a layout block of its own. The figures
+marked "before this change" are the results listed above and were not run
+again. Their modules have not changed since, but the sum over a unit was
+not checked against a new run of the unit.
+
+Cell breakdown
+~~~~~~~~~~~~~~
+
+The breakdown is taken from the netlist of each run (``breakdown`` in
+``result.json``). Flops with an asynchronous reset are the control state,
+the valid bits and the Es/N0 rows, and array flops are the flop rows inside
+``pzl_ram_1r1w``. ABC maps arithmetic and multiplexers of the flattened
+netlist into the same gates, so the mapped cells give one combinational
+figure, which also holds the buffers and inverters. The operator counts of
+the elaborated RTL (``rtl_operators``) show how that figure divides:
+multipliers by count, adders and subtractors and multiplexers and shifters
+by output bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 9 9 9 9 8 11 25
+
+   * - Module
+     - Cells
+     - Reset flops
+     - Array flops
+     - Pipeline flops
+     - Clock gates
+     - Combinational
+     - RTL multipliers, adder bits, multiplexer bits
    * - ``pzl_demap``
-     - ``pzl_demap_metric`` split in two modules at its ring products, the
-       estimator with ``pzl_sqrt`` and ``pzl_recip``, the averages, and the
-       rest
-   * - ``pzl_ctx``
-     - ``pzl_ctx_apb`` and the rest
+     - 116,494
+     - 734
+     - 6,496
+     - 11,240
+     - 314
+     - 97,710
+     - 50, 2,459, 20,266
+   * - ``pzl_demap_project``
+     - 11,362
+     - 3
+     - 0
+     - 783
+     - 3
+     - 10,573
+     - 11, 323, 34
+   * - ``pzl_demap_maxlog``
+     - 35,748
+     - 7
+     - 0
+     - 2,498
+     - 8
+     - 33,235
+     - 14, 717, 1,900
+   * - ``pzl_demap_est``
+     - 25,434
+     - 619
+     - 1,376
+     - 3,231
+     - 142
+     - 20,066
+     - 10, 1,029, 6,835
+   * - ``pzl_demap_avg``
+     - 16,213
+     - 42
+     - 2,496
+     - 1,308
+     - 43
+     - 12,324
+     - 4, 293, 3,473
+
+Every row was produced by ``make synth-<module>`` (``syn/run.sh <module> 32
+2``) on this version of the RTL. The other units were not synthesized again.
+Their breakdown is not available, because their runs predate the
+``breakdown`` field, and only their cell and flop totals in the results
+table above are known, from before this change.
 
 Layout
 ------
