@@ -103,8 +103,9 @@ that uses the word, with the slot of the stage before (``cpr_slot`` for
      - end of ``d35``
      - ``pzl_ram_1r1w``, flop rows (256 and 1,024 bits)
 
-Each array has a valid bit per carrier in flops, cleared by reset and set by
-the first write of the carrier's word. While it is clear the word reads as
+The averages, held amplitude and held gain arrays each have a valid bit per
+carrier in flops, cleared by reset and set by the first write of the
+carrier's word. While it is clear the word reads as
 zero, which is the reset state, so no output depends on the power-up content
 of the arrays. The averages' bit is also cleared by an owed load that restarts
 the averages. Every array is below the 4,096 bits at which
@@ -142,9 +143,10 @@ load stage, either by the carrier's next token, which then also takes its
 fields from the shadows, or in the first cycle without a token in which the
 block's slot position is the carrier. Both loads of a carrier are done within
 the ``2N`` cycles for which ``pzl_ctx`` keeps the direct commit pending,
-which is asserted when pending clears. In a cycle without a token the
-configuration array reads the row of the next slot position, so that an
-owed load there can compare the old fields with the shadows.
+which is asserted when pending clears. While a load is owed, the
+configuration array reads the row of the next slot position in every cycle
+that has no read for a token, so that an owed load there can compare the
+old fields with the shadows.
 
 The averages restart when a token has ``first`` set, and when a load of the
 configuration array (marked or owed) changes ``MOD`` or ``APSK``. A restart
