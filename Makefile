@@ -107,6 +107,7 @@ $(ELAB_TARGETS): elab-%: check-files
 -include dv/targets/*/targets.mk
 -include syn/synth.mk
 -include syn/power.mk
+-include syn/gl.mk
 -include dv/coverage/coverage.mk
 -include dv/formal/formal.mk
 

@@ -73,9 +73,8 @@ Measurement
 -----------
 
 ``make power`` synthesizes the large build, simulates the netlist and lets
-OpenSTA compute the power from the simulated activity. It runs on at most
-four cores and takes well over an hour, most of it spent compiling the
-simulation view of about 400,000 cells.
+OpenSTA compute the power from the simulated activity. It runs on
+``POWER_CORES`` = 2 cores by default.
 
 #. The top is synthesized with ``syn/config.mk`` and
    ``SYNTH_HIERARCHICAL=1``. The units stay modules through technology
@@ -89,13 +88,22 @@ simulation view of about 400,000 cells.
 #. The simulation view is compiled by Verilator with the harness
    ``syn/power/pzl_power_main.cpp``, which resets the block, applies the
    register writes of the scenario, streams its samples without a break and
-   dumps a VCD of the window.
+   dumps a VCD of the window only.
 #. ``syn/power/vcd_pins.py`` renames every net of the VCD to the cell pin
    that drives it, because OpenSTA annotates pins and carries the activity
    of a driver to its loads.
 #. ``syn/power/power.tcl`` reads the typical-corner libraries, the analysis
    view, ``syn/constraints.sdc`` and the VCD, and writes the power reports.
 #. ``syn/power/summary.py`` adds the instances up by unit.
+
+Only the state nets are traced: the outputs of flops, latches, clock gates
+and tiles, and the ports. Their activity is annotated from the VCD. OpenSTA
+propagates the activity of every other net, the combinational logic
+between the state nets, from the annotated pins through the cell
+functions, and ``all_annotation.rpt`` lists the pins of each kind. A
+build that traced every net of the large netlist did not finish.
+Propagation assumes that the inputs of a gate switch independently, so it
+misses the correlation between reconvergent paths.
 
 The two scenarios differ only in ``CFG.ENABLE``. In
 ``syn/power/cases/all.json`` every carrier is enabled, and in

@@ -6,7 +6,7 @@ main() {
   cores=$1
   root=$(cd "$(dirname "$0")/../.." && pwd)
   out=${POWER_DIR:-$root/build/power}
-  carriers=32
+  carriers=${POWER_CARRIERS:-32}
   top=pzl_demod
   start=${POWER_START:-40000}
   window=${POWER_WINDOW:-4096}
@@ -14,33 +14,50 @@ main() {
 
   cd "$root"
   mkdir -p "$out"
-  rm -f "$out"/steps.txt "$out"/summary.md "$out"/summary.json
+  rm -f "$out"/steps.txt "$out"/times.txt "$out"/summary.md "$out"/summary.json
+  commit=$(git rev-parse --short HEAD 2>/dev/null || echo unknown)
+  git diff --quiet HEAD -- rtl 2>/dev/null || commit="$commit with local rtl changes"
+  echo "$commit" > "$out/commit.txt"
 
   # synthesis with the project flow, the units kept as modules so that every
   # cell name carries its unit
   netlist=${POWER_NETLIST:-}
   if [ -z "$netlist" ]; then
-    make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+    begin=$(date +%s)
+    env -u MAKEFLAGS -u MFLAGS make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
       WORK_HOME="$out/orfs" SYN_TOP=$top SYN_CARRIERS=$carriers NUM_CORES="$cores" \
       SYNTH_HIERARCHICAL=1 clean_synth synth > "$out/synth.log" 2>&1
     echo "synth $?" >> "$out/steps.txt"
+    echo "synth $(($(date +%s) - begin))" >> "$out/times.txt"
     netlist=$out/orfs/results/asap7/pzl_demod/${top}_n$carriers/1_2_yosys.v
   fi
   [ -f "$netlist" ] || { echo "power: no netlist at $netlist"; return 1; }
 
-  syn/power/netlist.sh "$netlist" $top "$out/netlist"
-  echo "netlist $?" >> "$out/steps.txt"
+  # the views are made again only when the netlist or the script is newer
+  begin=$(date +%s)
+  view=$out/netlist/power_sim.v
+  if [ "$view" -nt "$netlist" ] && [ "$view" -nt syn/power/netlist.sh ]; then
+    echo "netlist 0" >> "$out/steps.txt"
+  else
+    rm -f "$view"
+    syn/power/netlist.sh "$netlist" $top "$out/netlist" state > "$out/netlist.log" 2>&1
+    echo "netlist $?" >> "$out/steps.txt"
+  fi
+  echo "netlist $(($(date +%s) - begin))" >> "$out/times.txt"
 
-  # the harness is compiled with little optimization because the model is
-  # large, and without file groups, which would make a few huge compile units
+  # Only the state nets are traced, so Verilator can fold the logic between
+  # flops. Functions and files are split small and never grouped, because gcc
+  # time grows much faster than the size of a compile unit.
+  begin=$(date +%s)
   rm -rf "$out/sim"
   verilator --cc --exe --build -j "$cores" -Wno-fatal -Wno-lint -Wno-style \
-    --trace --trace-underscore --x-assign fast --x-initial fast --output-split 20000 \
-    --output-groups 100000 \
-    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+    --trace --trace-underscore --x-assign fast --x-initial fast \
+    --output-split 20000 --output-split-cfuncs 2000 --output-split-ctrace 2000 --output-groups 100000 \
+    -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
     "$out/netlist/power_sim.v" syn/power/pzl_power_main.cpp \
     --top-module $top -Mdir "$out/sim" -o pzl_power_sim > "$out/sim_build.log" 2>&1
   echo "harness $?" >> "$out/steps.txt"
+  echo "harness $(($(date +%s) - begin))" >> "$out/times.txt"
 
   libs=""
   nldm=$FLOW_HOME/platforms/asap7/lib/NLDM
@@ -56,6 +73,7 @@ main() {
     python3 dv/gen/pzl_gen.py --case syn/power/cases/$case.json --carriers $carriers \
       --out "$out/stim/$case-n$carriers" > /dev/null
     (
+      begin=$(date +%s)
       "$out/sim/pzl_power_sim" --regs "$out/stim/$case-n$carriers.regs" \
         --stream "$out/stim/$case-n$carriers.bin" --vcd "$out/$case.raw.vcd" \
         --start "$start" --window "$window" > "$out/$case.sim.log" 2>&1 &&
@@ -66,6 +84,7 @@ main() {
           PWR_SDC="$root/syn/constraints.sdc" PWR_VCD="$out/$case.vcd" PWR_OUT="$out/$case" \
           sta -no_init -no_splash -exit syn/power/power.tcl > "$out/$case.sta.log" 2>&1
       echo "$case $?" >> "$out/steps.txt"
+      echo "$case $(($(date +%s) - begin))" >> "$out/times.txt"
     ) &
   done
   wait

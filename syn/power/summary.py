@@ -52,6 +52,13 @@ def steps_ok(directory):
     return failed
 
 
+def read_text(path):
+    if not os.path.exists(path):
+        return "unknown"
+    with open(path) as handle:
+        return handle.read().strip()
+
+
 def milliwatts(value):
     return "%.3f" % (value * 1e3)
 
@@ -73,9 +80,13 @@ def main():
         runs[case]["units"] = load_units(os.path.join(args.dir, case + "_instances.json"))
 
     ratio = runs["four"]["dynamic"] / runs["all"]["dynamic"]
+    commit = read_text(os.path.join(args.dir, "commit.txt"))
+    times = read_text(os.path.join(args.dir, "times.txt")).replace("\n", ", ")
     lines = [
+        "commit: %s" % commit,
         "window: cycles %d to %d of the stream, TT corner, 425 MHz" %
         (args.start, args.start + args.window),
+        "step times in seconds: %s" % times,
         "",
         "| run | dynamic mW | leakage mW | total mW |",
         "| --- | --- | --- | --- |",
@@ -99,7 +110,8 @@ def main():
     with open(os.path.join(args.dir, "summary.md"), "w") as handle:
         handle.write(text)
     with open(os.path.join(args.dir, "summary.json"), "w") as handle:
-        json.dump({"runs": runs, "ratio": ratio, "start": args.start, "window": args.window},
+        json.dump({"runs": runs, "ratio": ratio, "start": args.start, "window": args.window,
+                   "commit": commit},
                   handle, indent=1)
     print(text, end="")
     print("power: %s" % ("met" if ratio < TARGET_RATIO else "missed"))

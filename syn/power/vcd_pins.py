@@ -16,6 +16,7 @@ import shutil
 import sys
 
 VAR = re.compile(r"^\s*\$var\s+(\S+)\s+(\d+)\s+(\S+)\s+(.*?)\s*\$end\s*$")
+STATE_CELL = re.compile(r"^(DFF|DHL|DLL|ICG|SDF|fakeregfile)")
 
 
 def sta_name(name):
@@ -78,6 +79,37 @@ def load_netlist(path, top):
     return ports, by_name
 
 
+def write_state_nets(path, top, target):
+    with open(path) as handle:
+        module = json.load(handle)["modules"][top]
+
+    state_bits = set()
+    for cell in module["cells"].values():
+        if not STATE_CELL.match(cell["type"]):
+            continue
+        directions = cell.get("port_directions", {})
+        for port, bits in cell["connections"].items():
+            if directions.get(port) == "output":
+                state_bits.update(bit for bit in bits if isinstance(bit, int))
+
+    # names as the split simulation view declares them
+    names = []
+    for name, net in module["netnames"].items():
+        bits = net["bits"]
+        if len(bits) == 1:
+            if bits[0] in state_bits:
+                names.append(name)
+            continue
+        offset = net.get("offset", 0)
+        for index, bit in enumerate(bits):
+            if bit in state_bits:
+                number = offset + (len(bits) - 1 - index if net.get("upto") else index)
+                names.append("%s[%d]" % (name, number))
+    with open(target, "w") as handle:
+        handle.write("\n".join(sorted(names)) + "\n")
+    print("state nets: %d bits driven by %d state bits" % (len(names), len(state_bits)))
+
+
 def rewrite(source, target, scope, top, ports, drivers):
     lines = []
     annotated = set()
@@ -135,7 +167,13 @@ def main():
     parser.add_argument("--top", default="pzl_demod")
     parser.add_argument("--scope", default="TOP.pzl_demod",
                         help="scope of the top in the source, dot separated")
+    parser.add_argument("--state-nets", help="write the nets driven by flops, latches, "
+                        "clock gates and tiles to this file and stop")
     args = parser.parse_args()
+
+    if args.state_nets:
+        write_state_nets(args.netlist, args.top, args.state_nets)
+        return
 
     ports, drivers = load_netlist(args.netlist, args.top)
     if args.source is None:
