@@ -89,7 +89,7 @@ main() {
   done
   wait
 
-  python3 syn/power/summary.py --dir "$out" --start "$start" --window "$window"
+  python3 syn/power/summary.py --dir "$out" --start "$start" --window "$window" --carriers "$carriers"
 }
 
 main "$@"

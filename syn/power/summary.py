@@ -52,6 +52,16 @@ def steps_ok(directory):
     return failed
 
 
+def enabled_in(case, carriers):
+    path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "cases", case + ".json")
+    with open(path) as handle:
+        spec = json.load(handle)
+    default = spec.get("carrier_defaults", {}).get("enable", True)
+    listed = spec.get("carriers", {})
+    return sum(1 for carrier in range(carriers)
+               if listed.get(str(carrier), {}).get("enable", default))
+
+
 def read_text(path):
     if not os.path.exists(path):
         return "unknown"
@@ -68,6 +78,7 @@ def main():
     parser.add_argument("--dir", required=True)
     parser.add_argument("--start", type=int, required=True)
     parser.add_argument("--window", type=int, required=True)
+    parser.add_argument("--carriers", type=int, default=32)
     args = parser.parse_args()
 
     failed = steps_ok(args.dir)
@@ -91,14 +102,16 @@ def main():
         "| run | dynamic mW | leakage mW | total mW |",
         "| --- | --- | --- | --- |",
     ]
-    for case, label in (("all", "32 of 32"), ("four", "4 of 32")):
+    labels = {"all": "%d of %d" % (args.carriers, args.carriers),
+              "four": "%d of %d" % (enabled_in("four", args.carriers), args.carriers)}
+    for case, label in (("all", labels["all"]), ("four", labels["four"])):
         run = runs[case]
         lines.append("| %s | %s | %s | %s |" % (label, milliwatts(run["dynamic"]),
                                                milliwatts(run["leakage"]),
                                                milliwatts(run["total"])))
-    lines += ["", "dynamic ratio 4 of 32 to 32 of 32: %.1f%% (target below %.0f%%)" %
-              (100.0 * ratio, 100.0 * TARGET_RATIO), "",
-              "| unit | 32 of 32 dynamic mW | 4 of 32 dynamic mW | ratio |",
+    lines += ["", "dynamic ratio %s to %s: %.1f%% (target below %.0f%% for 4 of 32 to 32 of 32)" %
+              (labels["four"], labels["all"], 100.0 * ratio, 100.0 * TARGET_RATIO), "",
+              "| unit | %s dynamic mW | %s dynamic mW | ratio |" % (labels["all"], labels["four"]),
               "| --- | --- | --- | --- |"]
     for unit in UNITS + ["top"]:
         full = runs["all"]["units"].get(unit, 0.0)
@@ -114,7 +127,10 @@ def main():
                    "commit": commit},
                   handle, indent=1)
     print(text, end="")
-    print("power: %s" % ("met" if ratio < TARGET_RATIO else "missed"))
+    if args.carriers != 32:
+        print("power: not the large build, the target does not apply")
+    else:
+        print("power: %s" % ("met" if ratio < TARGET_RATIO else "missed"))
 
 
 if __name__ == "__main__":
