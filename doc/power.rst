@@ -133,6 +133,35 @@ carrier, when every loop has settled.
    * - ``steps.txt``
      - Exit status of every step
 
+The steps were timed on the small build, whose flat netlist from ``make
+synth-pzl_demod SYN_CARRIERS=8`` was measured with ``POWER_NETLIST``,
+``POWER_CARRIERS=8``, ``POWER_START=10000`` and ``POWER_WINDOW=1024``, and
+the synthesis on the large build. The machine was shared, with a load of
+about 15 on 8 cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Step
+     - Small build (328,751 cells)
+     - Large build (435,407 cells)
+   * - Synthesis, ``SYNTH_HIERARCHICAL=1``
+     - not run (flat netlist used)
+     - 2,816 s
+   * - ``netlist.sh``, both views
+     - 329 s
+     - not finished
+   * - Verilator build of the simulation view
+     - 1,718 s (elaboration 99 s, conversion 393 s, C++ 1,176 s)
+     - not finished
+   * - Simulation, VCD renaming and OpenSTA, per run
+     - 159 to 167 s
+     - not finished
+
+On the small build 45,434 of 329,759 driver pins (13.8%) are traced and
+annotated, and the C++ of the simulation view is 190 MB in 307 files.
+
 The netlist is not placed, so the figures hold no clock tree and no wire
 capacitance beyond the pin loads, and the zero-delay simulation has no
 glitches. Both leave out power that grows with activity, which is why only

@@ -328,3 +328,33 @@ holds reset for eight cycles, checks that ``s_axis_tready``, ``pready``,
 ``pslverr``, ``m_axis_tvalid`` and ``irq`` are known and low during reset
 and known after it, and reads ``ID`` with an access that waits from the
 first cycle after release.
+
+``make gl-test`` runs one top-level test on the synthesized small build
+against the bit-exact model. The netlist comes from ``make synth-pzl_demod
+SYN_CARRIERS=8``, and a missing netlist fails the target.
+``syn/power/netlist.sh`` turns it into a flat Verilator view in which every
+cell is replaced by its liberty function, and ``dv/gl/pzl_gl_tb_top.sv``
+connects it to the testbench of ``dv/tb``. The checkers of ``dv/checkers``
+and the timing probe are left out because they bind into the RTL
+hierarchy, so the test checks the scoreboard against the model and the
+register reads of the test. The reset synchronizer is not forced released
+as in the RTL testbench, so the flops behind it reset on their clock edges
+while ``rst_n`` is low. The target fails on any mismatch or testbench
+error, on the testbench watchdog and when the run exceeds
+``GL_TEST_TIMEOUT`` (3,600 s). ``GL_TEST_NAME`` selects another test and
+``GL_TEST_CARRIERS`` another build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Step of ``make gl-test`` (small build, ``random_qpsk``)
+     - Wall time on 2 cores
+   * - Synthesis (``syn/run.sh pzl_demod 8 2``, 328,751 cells)
+     - 2,602 s
+   * - Simulation view (``syn/power/netlist.sh``)
+     - about 300 s
+   * - Verilator build
+     - 1,818 s (elaboration 94 s, conversion 396 s, C++ 1,273 s)
+   * - Test run (13,749 beats matched, no error)
+     - 20 s
