@@ -329,8 +329,9 @@ holds reset for eight cycles, checks that ``s_axis_tready``, ``pready``,
 and known after it, and reads ``ID`` with an access that waits from the
 first cycle after release.
 
-``make gl-test`` runs one top-level test on the synthesized small build
-against the bit-exact model. The netlist comes from ``make synth-pzl_demod
+``make gl-test`` runs top-level tests on the synthesized small build
+against the bit-exact model, ``random_qpsk`` and ``random_mixed`` by
+default. The netlist comes from ``make synth-pzl_demod
 SYN_CARRIERS=8``, and a missing netlist fails the target.
 ``syn/power/netlist.sh`` turns it into a flat Verilator view in which every
 cell is replaced by its liberty function, and ``dv/gl/pzl_gl_tb_top.sv``
@@ -341,14 +342,14 @@ register reads of the test. The reset synchronizer is not forced released
 as in the RTL testbench, so the flops behind it reset on their clock edges
 while ``rst_n`` is low. The target fails on any mismatch or testbench
 error, on the testbench watchdog and when the run exceeds
-``GL_TEST_TIMEOUT`` (3,600 s). ``GL_TEST_NAME`` selects another test and
-``GL_TEST_CARRIERS`` another build.
+``GL_TEST_TIMEOUT`` (3,600 s) per test. ``GL_TEST_NAMES`` selects other
+tests and ``GL_TEST_CARRIERS`` another build.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 60
 
-   * - Step of ``make gl-test`` (small build, ``random_qpsk``)
+   * - Step of ``make gl-test`` (small build)
      - Wall time on 2 cores
    * - Synthesis (``syn/run.sh pzl_demod 8 2``, 328,751 cells)
      - 2,602 s
@@ -356,5 +357,13 @@ error, on the testbench watchdog and when the run exceeds
      - about 300 s
    * - Verilator build
      - 1,818 s (elaboration 94 s, conversion 396 s, C++ 1,273 s)
-   * - Test run (13,749 beats matched, no error)
-     - 20 s
+   * - ``random_qpsk``
+     - 20 s, passed (13,749 beats matched)
+   * - ``random_mixed``
+     - 21 s, failed (3,475 mismatches)
+
+``random_mixed`` fails at gate level only on its two 16-APSK carriers (3
+and 5). From the first beat, the hard decision and the LLRs of bits 2 and 3
+differ from the model, while the other carriers match. The RTL passes the
+same test and stimulus against the model. The cause, either in the RTL or
+in the gate-level models, is not found yet.

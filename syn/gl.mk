@@ -1,6 +1,6 @@
 # gate-level top-level test of the small build against the bit-exact model
 GL_TEST_CARRIERS ?= 8
-GL_TEST_NAME ?= random_qpsk
+GL_TEST_NAMES ?= random_qpsk random_mixed
 GL_TEST_NETLIST ?= build/syn/results/asap7/pzl_demod/pzl_demod_n$(GL_TEST_CARRIERS)/1_2_yosys.v
 GL_TEST_DIR := build/gl/test-n$(GL_TEST_CARRIERS)
 GL_TEST_TIMEOUT ?= 3600
@@ -39,12 +39,18 @@ $(GL_TEST_BINARY): $(GL_TEST_VIEW) $(GL_TEST_SOURCES) $(TB_MODEL_SRC) $(wildcard
 $(GL_TEST_NETLIST):
 	@echo "gl-test: no netlist $@, run make synth-pzl_demod SYN_CARRIERS=$(GL_TEST_CARRIERS) first"; exit 1
 
-gl-test: $(GL_TEST_BINARY) $(TB_STIM)/$(GL_TEST_NAME)-n$(GL_TEST_CARRIERS).bin
-	@rm -f $(GL_TEST_DIR)/$(GL_TEST_NAME).log
-	@if timeout $(GL_TEST_TIMEOUT) $(GL_TEST_BINARY) +TEST=$(GL_TEST_NAME) +SEED=$(TB_SEED) \
-	  +STIM_DIR=$(TB_STIM) > $(GL_TEST_DIR)/$(GL_TEST_NAME).log 2>&1 \
-	  && grep -q "^TEST PASSED: $(GL_TEST_NAME)" $(GL_TEST_DIR)/$(GL_TEST_NAME).log; then \
-	  echo "PASS gl $(GL_TEST_NAME) n$(GL_TEST_CARRIERS) seed $(TB_SEED)"; \
-	else \
-	  tail -30 $(GL_TEST_DIR)/$(GL_TEST_NAME).log; echo "FAIL gl $(GL_TEST_NAME) n$(GL_TEST_CARRIERS) seed $(TB_SEED)"; exit 1; \
-	fi
+GL_TEST_STIM := $(patsubst %,$(TB_STIM)/%-n$(GL_TEST_CARRIERS).bin,$(GL_TEST_NAMES))
+
+gl-test: $(GL_TEST_BINARY) $(GL_TEST_STIM)
+	@status=0; \
+	for name in $(GL_TEST_NAMES); do \
+	  log=$(GL_TEST_DIR)/$$name.log; \
+	  rm -f $$log; \
+	  if timeout $(GL_TEST_TIMEOUT) $(GL_TEST_BINARY) +TEST=$$name +SEED=$(TB_SEED) \
+	    +STIM_DIR=$(TB_STIM) > $$log 2>&1 && grep -q "^TEST PASSED: $$name" $$log; then \
+	    echo "PASS gl $$name n$(GL_TEST_CARRIERS) seed $(TB_SEED)"; \
+	  else \
+	    tail -30 $$log; echo "FAIL gl $$name n$(GL_TEST_CARRIERS) seed $(TB_SEED)"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
