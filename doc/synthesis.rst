@@ -364,6 +364,6 @@ tests and ``GL_TEST_CARRIERS`` another build.
 
 ``random_mixed`` fails at gate level only on its two 16-APSK carriers (3
 and 5). From the first beat, the hard decision and the LLRs of bits 2 and 3
-differ from the model, while the other carriers match. The RTL passes the
-same test and stimulus against the model. The cause, either in the RTL or
-in the gate-level models, is not found yet.
+differ from the model, while the other carriers match. On the RTL the
+scoreboard matches all 13,509 beats of the same test and stimulus. The
+cause, either in the RTL or in the gate-level models, is not found yet.
