@@ -270,8 +270,9 @@ the new values of the other fields. A commit to a disabled carrier that leaves
 it disabled is a direct apply and only stores the fields.
 
 A marked commit clears pending once the marked symbol has been written to
-the output FIFO and the ingress has reached sample ``n + K_A``. A disable is
-pending until the carrier is idle.
+the output FIFO and the ingress has reached sample ``n + K_A``. A disable
+completes through a direct apply once the carrier is idle, so it reads pending
+until ``2N`` cycles after that apply.
 
 Coefficient memory
 ------------------

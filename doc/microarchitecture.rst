@@ -102,7 +102,7 @@ does. The slot position follows the load stage's tokens and counts on by one
 in every empty cycle, so with the slot counter aligned an idle carrier's
 position comes round within ``N`` cycles and is always empty. With the
 pipeline empty every cycle is empty. ``pzl_ctx`` therefore keeps a direct
-commit pending for ``PZL_CTX_LOAD_LAG`` = 2N cycles after the direct apply,
+commit pending for a load lag of 2N cycles after the direct apply,
 which keeps the shadows stable until every owed row is written, and a bound
 checker asserts that no unit still owes the carrier when pending clears.
 
