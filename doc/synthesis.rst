@@ -425,6 +425,30 @@ by output bits.
      - Clock gates
      - Combinational
      - RTL multipliers, adder bits, multiplexer bits
+   * - ``pzl_ingress``
+     - 10,102
+     - 638
+     - 512
+     - 448
+     - 66
+     - 8,438
+     - 6, 236, 2,815
+   * - ``pzl_interp``
+     - 26,480
+     - 1,297
+     - 0
+     - 2,153
+     - 40
+     - 22,985
+     - 11, 1,084, 4,126
+   * - ``pzl_cpr_detect``
+     - 16,729
+     - 0
+     - 0
+     - 2,137
+     - 0
+     - 14,592
+     - 18, 187, 475
    * - ``pzl_demap``
      - 116,494
      - 734
@@ -467,10 +491,14 @@ by output bits.
      - 4, 293, 3,473
 
 Every row was produced by ``make synth-<module>`` (``syn/run.sh <module> 32
-2``) on this version of the RTL. The other units were not synthesized again.
-Their breakdown is not available, because their runs predate the
-``breakdown`` field, and only their cell and flop totals in the results
-table above are known, from before this change.
+2``). The demapper rows are from this version of its RTL. ``pzl_ingress``,
+``pzl_interp`` and ``pzl_cpr_detect`` were run again on their unchanged RTL
+to obtain the breakdown and gave the same cell counts as in the results
+table. The five tiles of ``pzl_interp`` are counted in its cells and in no
+column. The other units and sub-blocks were not synthesized again, and their
+breakdown is not available, because their runs predate the ``breakdown``
+field. Only their cell and flop totals in the results table are known, from
+before this change.
 
 Layout
 ------
