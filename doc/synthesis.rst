@@ -328,7 +328,7 @@ synchronizer and the wiring).
    * - ``pzl_ingress``
      - ``pzl_ingress``
      - 10,102
-     - ``make synth-pzl_ingress``, before this change
+     - ``make synth-pzl_ingress``
    * - ``pzl_mf_rail``, twice
      - ``pzl_mf``
      - 34,494
@@ -340,7 +340,7 @@ synchronizer and the wiring).
    * - ``pzl_interp``
      - ``pzl_interp``
      - 26,480
-     - ``make synth-pzl_interp``, before this change
+     - ``make synth-pzl_interp``
    * - ``pzl_ted_lock``
      - ``pzl_ted``
      - 20,757
@@ -360,7 +360,7 @@ synchronizer and the wiring).
    * - ``pzl_cpr_detect``
      - ``pzl_cpr``
      - 16,729
-     - ``make synth-pzl_cpr_detect``, before this change
+     - ``make synth-pzl_cpr_detect``
    * - rest of ``pzl_cpr``
      - ``pzl_cpr``
      - 35,621
