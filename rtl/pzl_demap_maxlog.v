@@ -46,8 +46,8 @@ module pzl_demap_maxlog (
 
   // one clock gate per stage bank, opened by the token that enters the stage
   reg  [LAST-1:FIRST] valid_pipe;
-  wire [LAST:FIRST] stage_load = {valid_pipe, valid_d39};
-  wire [LAST:FIRST] stage_clk;
+  wire [  LAST:FIRST] stage_load = {valid_pipe, valid_d39};
+  wire [  LAST:FIRST] stage_clk;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,12 +164,27 @@ module pzl_demap_maxlog (
 
   generate
     for (lane = 0; lane < NUM_POINTS; lane = lane + 1) begin : g_ring
-      assign ring_a_pipe[START+3][lane] = ring_scaled(point_radius(lane, inner_radius_d39, outer_radius_d39),
-                                                      projection_a[point_projection(lane)]);
-      assign ring_b_pipe[START+3][lane] = ring_scaled(point_radius(lane, inner_radius_d39, outer_radius_d39),
-                                                      projection_b[point_projection(lane)]);
-      assign ring_c_pipe[START+3][lane] = ring_scaled(point_radius(lane, inner_radius_d39, outer_radius_d39),
-                                                      projection_c[point_projection(lane)]);
+      assign ring_a_pipe[START+3][lane] = ring_scaled(
+          point_radius(
+              lane, inner_radius_d39, outer_radius_d39
+          ),
+          projection_a[point_projection(
+              lane)]
+      );
+      assign ring_b_pipe[START+3][lane] = ring_scaled(
+          point_radius(
+              lane, inner_radius_d39, outer_radius_d39
+          ),
+          projection_b[point_projection(
+              lane)]
+      );
+      assign ring_c_pipe[START+3][lane] = ring_scaled(
+          point_radius(
+              lane, inner_radius_d39, outer_radius_d39
+          ),
+          projection_c[point_projection(
+              lane)]
+      );
 
       for (stage = FIRST; stage <= START + 6; stage = stage + 1) begin : g_ring_a
         reg signed [RING_W-1:0] data_q;
@@ -251,13 +266,16 @@ module pzl_demap_maxlog (
   always @(posedge stage_clk[START+7]) begin : loop_block_5
     integer point;
     for (point = 0; point < NUM_POINTS; point = point + 1) begin
-      alpha_d43[point] <= widened(ring_a_pipe[START+6][point])
-                          - ((point == NUM_POINTS - 1) ? inner_term_signed : outer_term_signed);
-      beta_d43[point]  <= widened(ring_b_pipe[START+6][point])
-                          - ((point == NUM_POINTS - 1) ? inner_term_signed : outer_term_signed);
-      gamma_d43[point] <= widened(ring_c_pipe[START+6][point])
-                          - ((point == NUM_POINTS - 1) ? inner_term_signed : outer_term_signed);
-      psk_d43[point]         <= psk_pipe[START+6][point];
+      alpha_d43[point] <= widened(
+          ring_a_pipe[START+6][point]
+      ) - ((point == NUM_POINTS - 1) ? inner_term_signed : outer_term_signed);
+      beta_d43[point] <= widened(
+          ring_b_pipe[START+6][point]
+      ) - ((point == NUM_POINTS - 1) ? inner_term_signed : outer_term_signed);
+      gamma_d43[point] <= widened(
+          ring_c_pipe[START+6][point]
+      ) - ((point == NUM_POINTS - 1) ? inner_term_signed : outer_term_signed);
+      psk_d43[point] <= psk_pipe[START+6][point];
       psk_negated_d43[point] <= -psk_pipe[START+6][point];
     end
   end
@@ -313,21 +331,29 @@ module pzl_demap_maxlog (
   endfunction
 
   reg signed [METRIC_W-1:0] zero_pair_d44[0:NUM_BITS-1][0:1];
-  reg signed [METRIC_W-1:0] one_pair_d44[0:NUM_BITS-1][0:1];
+  reg signed [METRIC_W-1:0] one_pair_d44 [0:NUM_BITS-1][0:1];
 
   always @(posedge stage_clk[START+8]) begin : loop_block_6
     integer bit_index;
     for (bit_index = 0; bit_index < NUM_BITS; bit_index = bit_index + 1) begin
-      zero_pair_d44[bit_index][0] <= larger(candidate(zero_sets, bit_index, 0), candidate(zero_sets, bit_index, 1));
-      zero_pair_d44[bit_index][1] <= larger(candidate(zero_sets, bit_index, 2), candidate(zero_sets, bit_index, 3));
-      one_pair_d44[bit_index][0]  <= larger(candidate(one_sets, bit_index, 0), candidate(one_sets, bit_index, 1));
-      one_pair_d44[bit_index][1]  <= larger(candidate(one_sets, bit_index, 2), candidate(one_sets, bit_index, 3));
+      zero_pair_d44[bit_index][0] <= larger(
+          candidate(zero_sets, bit_index, 0), candidate(zero_sets, bit_index, 1)
+      );
+      zero_pair_d44[bit_index][1] <= larger(
+          candidate(zero_sets, bit_index, 2), candidate(zero_sets, bit_index, 3)
+      );
+      one_pair_d44[bit_index][0] <= larger(
+          candidate(one_sets, bit_index, 0), candidate(one_sets, bit_index, 1)
+      );
+      one_pair_d44[bit_index][1] <= larger(
+          candidate(one_sets, bit_index, 2), candidate(one_sets, bit_index, 3)
+      );
     end
   end
 
   // d44: second level of the maxima
   reg signed [METRIC_W-1:0] zero_best_d45[0:NUM_BITS-1];
-  reg signed [METRIC_W-1:0] one_best_d45[0:NUM_BITS-1];
+  reg signed [METRIC_W-1:0] one_best_d45 [0:NUM_BITS-1];
 
   always @(posedge stage_clk[DELTA_STAGE]) begin : loop_block_7
     integer bit_index;

@@ -197,16 +197,27 @@ module pzl_demap_project (
   reg [NUM_POINTS*METRIC_W-1:0] psk_q;
 
   always @(posedge stage_clk[LAST]) begin
-    projection_a_q <= {product_a2[PZL_DMP_PROJ_SHIFT+:PROJ_W], product_a1[PZL_DMP_PROJ_SHIFT+:PROJ_W],
-                       product_a0[PZL_DMP_PROJ_SHIFT+:PROJ_W]};
-    projection_b_q <= {product_b2[PZL_DMP_PROJ_SHIFT+:PROJ_W], product_b1[PZL_DMP_PROJ_SHIFT+:PROJ_W],
-                       product_b0[PZL_DMP_PROJ_SHIFT+:PROJ_W]};
-    projection_c_q <= {product_c2[PZL_DMP_PROJ_SHIFT+:PROJ_W], product_c1[PZL_DMP_PROJ_SHIFT+:PROJ_W],
-                       product_c0[PZL_DMP_PROJ_SHIFT+:PROJ_W]};
-    psk_q <= {psk_v_d38[METRIC_W-1:0],
-              {{(METRIC_W - PZL_DATA_W - 2) {psk_q_d38[PZL_DATA_W-1]}}, psk_q_d38, 2'b00},
-              psk_u_d38[METRIC_W-1:0],
-              {{(METRIC_W - PZL_DATA_W - 2) {psk_i_d38[PZL_DATA_W-1]}}, psk_i_d38, 2'b00}};
+    projection_a_q <= {
+      product_a2[PZL_DMP_PROJ_SHIFT+:PROJ_W],
+      product_a1[PZL_DMP_PROJ_SHIFT+:PROJ_W],
+      product_a0[PZL_DMP_PROJ_SHIFT+:PROJ_W]
+    };
+    projection_b_q <= {
+      product_b2[PZL_DMP_PROJ_SHIFT+:PROJ_W],
+      product_b1[PZL_DMP_PROJ_SHIFT+:PROJ_W],
+      product_b0[PZL_DMP_PROJ_SHIFT+:PROJ_W]
+    };
+    projection_c_q <= {
+      product_c2[PZL_DMP_PROJ_SHIFT+:PROJ_W],
+      product_c1[PZL_DMP_PROJ_SHIFT+:PROJ_W],
+      product_c0[PZL_DMP_PROJ_SHIFT+:PROJ_W]
+    };
+    psk_q <= {
+      psk_v_d38[METRIC_W-1:0],
+      {{(METRIC_W - PZL_DATA_W - 2) {psk_q_d38[PZL_DATA_W-1]}}, psk_q_d38, 2'b00},
+      psk_u_d38[METRIC_W-1:0],
+      {{(METRIC_W - PZL_DATA_W - 2) {psk_i_d38[PZL_DATA_W-1]}}, psk_i_d38, 2'b00}
+    };
   end
 
   assign valid_d39        = valid_pipe[LAST];
