@@ -357,13 +357,14 @@ tests and ``GL_TEST_CARRIERS`` another build.
      - about 300 s
    * - Verilator build
      - 1,818 s (elaboration 94 s, conversion 396 s, C++ 1,273 s)
-   * - ``random_qpsk``
-     - 20 s, passed (13,749 beats matched)
-   * - ``random_mixed``
-     - 21 s, failed (3,475 mismatches)
+   * - ``random_qpsk`` and ``random_mixed``
+     - 76 s for both, passed (13,749 and 13,509 beats matched)
 
-``random_mixed`` fails at gate level only on its two 16-APSK carriers (3
-and 5). From the first beat, the hard decision and the LLRs of bits 2 and 3
-differ from the model, while the other carriers match. On the RTL the
-scoreboard matches all 13,509 beats of the same test and stimulus. The
-cause, either in the RTL or in the gate-level models, is not found yet.
+The times were measured with the netlist compiled at ``-O1``. The model
+must be compiled at ``-O2``, the level of the RTL testbench, because at
+``-O1`` it gives other 16-APSK beats. Against the model at ``-O1``,
+``random_mixed`` failed with 3,475 mismatches on its two 16-APSK carriers
+on the netlist, on the RTL and on the Yosys elaboration of the RTL. The
+RTL testbench and the netlist pass against the model at ``-O2``.
+``syn/gl.mk`` compiles the model and the netlist at ``-O2``, and that build
+has not been timed.

@@ -14,10 +14,13 @@ GL_TEST_SOURCES := \
 # the bound checkers and the timing probe reach into the hierarchy, which the
 # netlist no longer has, so only the scoreboard and the register checks of the
 # testbench remain
+
+# The model is compiled at -O2 as in the RTL testbench, because its 16-APSK
+# beats differ at -O1. OPT_FAST sets the level of the model and of the netlist.
 GL_TEST_FLAGS := --binary --timing --assert -O3 --x-assign unique --x-initial unique \
   --timescale 1ns/1ps --top-module pzl_gl_tb_top -Idv/model \
   -Wno-fatal -Wno-lint -Wno-style -CFLAGS -I$(CURDIR)/dv/model \
-  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
+  -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2 \
   --output-split 20000 --output-split-cfuncs 2000 --output-groups 100000 --build-jobs 2 -j 2
 
 GL_TEST_VIEW := $(GL_TEST_DIR)/netlist/power_sim.v
