@@ -151,16 +151,17 @@ about 15 on 8 cores.
      - 2,816 s
    * - ``netlist.sh``, both views
      - 329 s
-     - not finished
+     - 396 s
    * - Verilator build of the simulation view
      - 1,718 s (elaboration 99 s, conversion 393 s, C++ 1,176 s)
-     - not finished
+     - not finished when this table was written
    * - Simulation, VCD renaming and OpenSTA, per run
      - 159 to 167 s
      - not finished
 
 On the small build 45,434 of 329,759 driver pins (13.8%) are traced and
-annotated, and the C++ of the simulation view is 190 MB in 307 files.
+annotated, and the C++ of the simulation view is 190 MB in 307 files. The
+large build has 64,350 state bits.
 
 The netlist is not placed, so the figures hold no clock tree and no wire
 capacitance beyond the pin loads, and the zero-delay simulation has no
