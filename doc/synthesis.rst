@@ -365,6 +365,9 @@ must be compiled at ``-O2``, the level of the RTL testbench, because at
 ``-O1`` it gives other 16-APSK beats. Against the model at ``-O1``,
 ``random_mixed`` failed with 3,475 mismatches on its two 16-APSK carriers
 on the netlist, on the RTL and on the Yosys elaboration of the RTL. The
-RTL testbench and the netlist pass against the model at ``-O2``.
+RTL testbench and the netlist pass against the model at ``-O2``. Valgrind
+reports a read of an uninitialized stack value in the model's 16-APSK
+metrics (``demap_metrics``), so the match at ``-O2`` rests on an undefined
+value until the model is fixed.
 ``syn/gl.mk`` compiles the model and the netlist at ``-O2``, and that build
 has not been timed.
