@@ -154,14 +154,16 @@ about 15 on 8 cores.
      - 396 s
    * - Verilator build of the simulation view
      - 1,718 s (elaboration 99 s, conversion 393 s, C++ 1,176 s)
-     - not finished when this table was written
+     - 1,464 s (elaboration 126 s, conversion 523 s, C++ 759 s, 7.2 GB)
    * - Simulation, VCD renaming and OpenSTA, per run
      - 159 to 167 s
-     - not finished
+     - 208 s (4 of 32) and 259 s (32 of 32), both at once
 
 On the small build 45,434 of 329,759 driver pins (13.8%) are traced and
-annotated, and the C++ of the simulation view is 190 MB in 307 files. The
-large build has 64,350 state bits.
+annotated, and the C++ of the simulation view is 190 MB in 307 files. On
+the large build 64,350 of 437,027 driver pins (14.7%) are traced, and
+OpenSTA annotates 64,542 pins from the VCD (with the ports) and propagates
+the other 1,423,174.
 
 The netlist is not placed, so the figures hold no clock tree and no wire
 capacitance beyond the pin loads, and the zero-delay simulation has no
@@ -183,15 +185,64 @@ the tables below, with the power in mW at the typical corner.
      - Leakage
      - Total
    * - 32 of 32 carriers
-     - not yet measured
-     - not yet measured
-     - not yet measured
+     - 228.3
+     - 4.4
+     - 232.8
    * - 4 of 32 carriers
-     - not yet measured
-     - not yet measured
-     - not yet measured
+     - 43.8
+     - 4.4
+     - 48.2
 
 The target is a dynamic power with 4 of 32 carriers enabled below 35% of
-the figure with all 32 enabled. The split by unit lists ``u_ingress``,
-``u_mf``, ``u_interp``, ``u_ted``, ``u_cpr``, ``u_demap``, ``u_ctx`` and the
-cells of the top itself.
+the figure with all 32 enabled. ``make power`` measured 19.2% on commit
+c941954, whose RTL is that of f10a3a8 (``build/power/commit.txt``). The
+netlist was synthesized beforehand with the flow command of
+``syn/power/run.sh`` and passed in with ``POWER_NETLIST``. In the
+window 1,350 beats left the block with 32 carriers and 158 with 4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Unit
+     - 32 of 32, dynamic mW
+     - 4 of 32, dynamic mW
+     - Ratio
+   * - ``u_ingress``
+     - 5.1
+     - 1.4
+     - 27.0%
+   * - ``u_mf``
+     - 119.3
+     - 19.5
+     - 16.3%
+   * - ``u_interp``
+     - 36.5
+     - 5.0
+     - 13.6%
+   * - ``u_ted``
+     - 15.4
+     - 3.3
+     - 21.1%
+   * - ``u_cpr``
+     - 18.6
+     - 4.5
+     - 24.5%
+   * - ``u_demap``
+     - 30.9
+     - 8.6
+     - 27.8%
+   * - ``u_ctx``
+     - 2.5
+     - 1.6
+     - 61.6%
+   * - Top cells
+     - 0.001
+     - 0.001
+     - 100%
+
+Combinational cells carry 74% of the power with 32 carriers and 44% with
+4, and all of their activity is propagated, so the ratio depends on the
+independence assumption above. The RTL will still change (clock gating in
+the ingress, carrier loop and demapper, active configuration in arrays),
+so the figure must be measured again on later commits.
