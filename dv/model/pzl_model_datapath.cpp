@@ -630,7 +630,7 @@ void update_averages(DemapCarrier* demap, int64_t i, int64_t q, int shift) {
 
 // max-log differences D_b in quarter lsb
 
-static int64_t max_of(std::initializer_list<int64_t> values) { return std::max(values); }
+static int64_t max_of(int64_t a, int64_t b, int64_t c, int64_t d) { return std::max(std::max(a, b), std::max(c, d)); }
 
 void demap_metrics(int mod, int64_t z_i, int64_t z_q, uint64_t apsk, int64_t amplitude, int64_t pairs,
                    int64_t metric[4]) {
@@ -644,9 +644,9 @@ void demap_metrics(int mod, int64_t z_i, int64_t z_q, uint64_t apsk, int64_t amp
     const int64_t q = 4 * z_q;
     const int64_t u = floor_shift((z_i + z_q) * k45, 14);
     const int64_t v = floor_shift((z_q - z_i) * k45, 14);
-    metric[0] = max_of({i, u, -i, -u}) - max_of({q, v, -q, -v});
-    metric[1] = max_of({i, u, q, -v}) - max_of({v, -i, -u, -q});
-    metric[2] = max_of({u, q, v, -i}) - max_of({i, -u, -q, -v});
+    metric[0] = max_of(i, u, -i, -u) - max_of(q, v, -q, -v);
+    metric[1] = max_of(i, u, q, -v) - max_of(v, -i, -u, -q);
+    metric[2] = max_of(u, q, v, -i) - max_of(i, -u, -q, -v);
     return;
   }
   if (mod != kMod16apsk) return;
@@ -680,9 +680,9 @@ void demap_metrics(int mod, int64_t z_i, int64_t z_q, uint64_t apsk, int64_t amp
     gamma[k] = floor_shift(rho * pg[projection[k]], 13) - term;
   }
 
-  const int64_t best_alpha = max_of({alpha[0], alpha[1], alpha[2], alpha[3]});
-  const int64_t best_beta = max_of({beta[0], beta[1], beta[2], beta[3]});
-  const int64_t best_gamma = max_of({gamma[0], gamma[1], gamma[2], gamma[3]});
+  const int64_t best_alpha = max_of(alpha[0], alpha[1], alpha[2], alpha[3]);
+  const int64_t best_beta = max_of(beta[0], beta[1], beta[2], beta[3]);
+  const int64_t best_gamma = max_of(gamma[0], gamma[1], gamma[2], gamma[3]);
   metric[0] = std::max(alpha[0], alpha[1]) - std::max(alpha[2], alpha[3]);
   metric[1] = std::max(alpha[0], alpha[2]) - std::max(alpha[1], alpha[3]);
   metric[2] = (z_i < 0 ? -1 : 1) * (best_alpha - best_beta);
