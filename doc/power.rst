@@ -194,8 +194,11 @@ the tables below, with the power in mW at the typical corner.
      - 48.2
 
 The target is a dynamic power with 4 of 32 carriers enabled below 35% of
-the figure with all 32 enabled. ``make power`` measured 19.2% on commit
-c941954, whose RTL is that of f10a3a8 (``build/power/commit.txt``). The
+the figure with all 32 enabled. ``make power`` measured 19.2% on the RTL
+from before the active configuration moved into per-carrier arrays and
+before the stage banks of the ingress, carrier loop and demapper were
+clock-gated (the run writes its commit to ``build/power/commit.txt``). It
+has not been measured again on the current RTL. The
 netlist was synthesized beforehand with the flow command of
 ``syn/power/run.sh`` and passed in with ``POWER_NETLIST``. In the
 window 1,350 beats left the block with 32 carriers and 158 with 4.

@@ -550,14 +550,12 @@ tests and ``GL_TEST_CARRIERS`` another build.
    * - ``random_qpsk`` and ``random_mixed``
      - 76 s for both, passed (13,749 and 13,509 beats matched)
 
-The times were measured with the netlist compiled at ``-O1``. The model
-must be compiled at ``-O2``, the level of the RTL testbench, because at
-``-O1`` it gives other 16-APSK beats. Against the model at ``-O1``,
-``random_mixed`` failed with 3,475 mismatches on its two 16-APSK carriers
-on the netlist, on the RTL and on the Yosys elaboration of the RTL. The
-RTL testbench and the netlist pass against the model at ``-O2``. Valgrind
-reports a read of an uninitialized stack value in the model's 16-APSK
-metrics (``demap_metrics``), so the match at ``-O2`` rests on an undefined
-value until the model is fixed.
+The times were measured with the netlist compiled at ``-O1``, on the RTL
+from before the active configuration moved into per-carrier arrays, and
+``make gl-test`` has not been run on the current RTL. During that run the
+model gave other 16-APSK beats at ``-O1`` than at ``-O2``. Valgrind showed
+its max-log maxima reading an uninitialized value through an initializer
+list, which was replaced by plain arguments, and the model's output on
+``random_mixed`` is now the same at both levels and clean under Valgrind.
 ``syn/gl.mk`` compiles the model and the netlist at ``-O2``, and that build
 has not been timed.

@@ -60,10 +60,19 @@ s_axis ----->| pzl_ingress |-->| pzl_mf |-->| pzl_interp |-->| pzl_ted |-->| pzl
   the next token. Arrays above 4,096 bits use ASAP7 `fakeregfile` tiles
   (the matched filter history, the interpolator's context and correction
   queue, the carrier loop's context and the output FIFOs), with both tile
-  clocks gated by the port enables. Only readback fields and the active
-  configuration stay in flop rows.
-* The flop-view rows, the shadow registers and the stage banks of the
-  detector and the matched filter are clock-gated through `pzl_clock_gate`.
+  clocks gated by the port enables. The active configuration of the
+  interpolator, detector, carrier loop and demapper is one more per-carrier
+  array in each unit, written from the shadows at the unit's load stage
+  through `pzl_cfg_load`. A direct apply keeps `COMMIT` pending for 2N
+  cycles while the units write those rows. Only readback fields stay in
+  flop rows.
+* The flop-view rows, the shadow registers and the stage banks of every
+  unit are clock-gated through `pzl_clock_gate`.
+* The timing loop gains are scaled by the carrier's nominal step, so one
+  `TLOOP` setting gives the same loop bandwidth at every rate ratio. The
+  timing lock detector uses the mean deviation of the on-time power, which
+  works with the reset `TLOCK` at roll-off 0.1 and 0.35. The carrier loop's
+  16-APSK ring decision follows the programmed ring ratio.
 
 ## Build and test
 
@@ -81,10 +90,12 @@ make lint elab test coverage formal
 | `make elab` | Yosys `read_slang` elaboration of both builds with hierarchy, loop, driver and latch checks |
 | `make test` | every test in `dv/tests/list.txt`: unit tests, top-level tests on both builds against the bit-exact model, and the target checks |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points, from the data that `make test` writes |
-| `make formal` | SymbiYosys proofs on `pzl_ctx` of the small build, described in `doc/verification.rst` |
+| `make formal` | SymbiYosys proofs on the small build, described in `doc/verification.rst` |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` against their tests (also a test in `make test`) |
 | `make synth` | OpenROAD flow synthesis of the large build and of each unit, timed at the slow corner (outside CI) |
 | `make pnr`, `make gl-reset` | layout of the blocks in `PNR_BLOCKS` with the corner and DRC checks, and the Icarus reset check of a synthesized netlist (outside CI) |
+| `make gl-test` | two top-level scenarios on the synthesized small-build netlist in Verilator against the bit-exact model (outside CI) |
+| `make power` | OpenSTA dynamic power of the large build's netlist with 32 and with 4 of 32 carriers enabled, activity from a Verilator VCD (outside CI) |
 | `make tgt-timing-jitter-full`, `make tgt-carrier-all`, `make tgt-loss-steps` | the long target measurements and the 8-PSK loss breakdown (outside CI) |
 
 Each test in `dv/tests/list.txt` can also be run on its own by its make
