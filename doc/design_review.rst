@@ -77,14 +77,17 @@ case, and says so where that test does not exist yet.
      - Radicand clamped at zero, noise floored at ``M2 2^-FLOOR``, previous
        scale held below an M2 floor, restart on a modulation change.
      - ``tb-all_zero``, ``tgt-estimator`` (all-zero and noise-only
-       carriers) and ``tgt-switch`` (switch at 10 dB with LLR sign checks),
+       carriers) and ``tgt-switch`` (switch at 14 dB, lock and symbol error
+       rate against a 16-APSK carrier started fresh on the same input),
        against the model.
    * - DR-7
      - A commit to a disabled carrier that leaves it disabled has no token to
        apply it, so pending never clears.
      - High
      - Any commit to an idle carrier is a direct apply, two cycles after the
-       write. Pending clears within a stated bound, asserted.
+       write. Pending clears within a stated bound, which includes the 2N
+       cycles in which the units write their owed configuration rows,
+       asserted and proved on ``pzl_ctx_commit``.
      - ``tb-commit_disabled``, ``tb-disable_reenable``, and the pending
        bound assertions in ``pzl_ctx_checker``.
    * - DR-8
