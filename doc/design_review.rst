@@ -242,3 +242,38 @@ cases below were fixed in the plan of that change.
        when the active or the shadow set of an enabled or draining carrier
        selects it.
      - ``tb-shadow_set`` and ``unit-ctx``.
+
+Active configuration arrays
+---------------------------
+
+Moving each unit's active configuration into a one-write-port array, loaded
+after a direct apply through ``pzl_cfg_load``, was reviewed against the
+specification and the shared block after it was built. The review worked
+through several carriers applied in one cycle with the others at full rate,
+a direct apply during a resync and just after reset, an owed carrier whose
+first token arrives before its row is written, a marked apply beside a drain
+write, symbols 2.2 samples apart, the interpolator's commit mark, the
+demapper's restart on a modulation change and a commit written right after
+``COMMIT`` reads 0, at both builds. It found no fault. The case below has
+the least margin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - ID
+     - Case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-18
+     - A carrier is applied directly in the cycle in which its old slot
+       position has just passed at the interpolator while a resync moves
+       the positions. Its owed row is written 2N - 1 cycles after the apply,
+       one cycle inside the load lag.
+     - Low (no fault)
+     - None needed. ``COMMIT`` stays pending for 2N cycles after a direct
+       apply, so the shadows are locked until every owed row is written.
+     - The owed-at-clear assertions of the unit checkers in every
+       top-level test and the commit proofs on ``pzl_ctx_commit``. No test
+       places a direct apply at exactly this point of a resync.

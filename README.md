@@ -107,15 +107,21 @@ watchdog or time-out in a listed test fails `make test` as in any other.
 
 ## Layout blocks
 
-Layout runs unit by unit on the large build from one config and SDC. The
-blocks that fit the 40,000-cell limit today are `pzl_ingress`,
-`pzl_mf_rail` (twice), `pzl_mf` without its rails, `pzl_interp` and
-`pzl_ctx_egress`. `pzl_ted`, `pzl_cpr`, `pzl_demap` and `pzl_ctx` are
-still over the limit as units. The sub-blocks `pzl_ted_lock`, `pzl_cordic`,
-`pzl_ted_norm_recip`, `pzl_cpr_detect` and `pzl_ctx_apb` are each under it,
-and so are the rests of those units by difference. `pzl_demap_metric`
-(46,455 cells) still needs a module boundary. `doc/synthesis.rst` has the
-figures.
+Layout runs block by block on the large build from one config and SDC
+(`syn/config.mk`, `syn/constraints.sdc`). A unit over 40,000 cells is laid
+out as named sub-blocks plus the rest of the unit, as listed in the layout
+plans of `syn/check.py`, which fails on any block over the limit.
+
+| Unit | Layout blocks |
+| --- | --- |
+| `pzl_ingress`, `pzl_interp` | the unit |
+| `pzl_mf` | `pzl_mf_rail` (twice) and the rest |
+| `pzl_ted` | `pzl_ted_lock`, `pzl_cordic`, `pzl_ted_norm_recip` and the rest |
+| `pzl_cpr` | `pzl_cpr_detect` and the rest |
+| `pzl_demap` | `pzl_demap_project`, `pzl_demap_maxlog`, `pzl_demap_est`, `pzl_demap_avg` and the rest |
+| `pzl_ctx` | `pzl_ctx_apb` and the rest |
+
+`doc/synthesis.rst` has the cells of every block.
 
 ## Measured results
 
