@@ -87,8 +87,10 @@ module pzl_cover_points #(
       empty_at_direct <= '0;
     end else begin
       pending_q <= ctx_pending;
-      direct_q  <= ctx_direct_apply;
       for (int c = 0; c < NUM_CARRIERS; c++) begin
+        // a direct apply clears pending only after the units' load lag
+        if (ctx_direct_apply[c]) direct_q[c] <= 1'b1;
+        else if (pending_q[c] && !ctx_pending[c]) direct_q[c] <= 1'b0;
         if (cfg_write && write_carrier == SLOT_W'(c)) shadow_cfg[c] <= pwdata[7:0];
         if (step_write && write_carrier == SLOT_W'(c)) shadow_step[c] <= pwdata;
         if (commit_write && pwdata[c] && !ctx_pending[c]) begin
@@ -105,7 +107,8 @@ module pzl_cover_points #(
   end
 
   // commit cases, decided when pending clears. A disable clears through the direct apply once the
-  // carrier is idle, so it is told apart by the enable alone.
+  // carrier is idle, so it is told apart by the enable alone, and direct_q holds from the direct
+  // apply to the end of its load lag.
   logic [NUM_CARRIERS-1:0] done_marked_change;
   logic [NUM_CARRIERS-1:0] done_marked_disable;
   logic [NUM_CARRIERS-1:0] done_enable;

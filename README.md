@@ -126,33 +126,37 @@ plans of `syn/check.py`, which fails on any block over the limit.
 ## Measured results
 
 Figures are from the make target named in each row, on the large build
-unless stated. The timing, lock, loss, onset and estimator figures were
-measured before per-carrier state moved into arrays. That change left the
-behaviour at the ports bit-identical (the bit-exact model did not change and
-every test against it passes), so they stand.
+unless stated. Rows marked "earlier RTL" were measured before the timing
+loop gain was scaled by the nominal step and before the active
+configuration moved into per-carrier arrays, and were not run again.
 
 | Quantity | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
-| Open-loop S-curve, 4-PSK, roll-off 0.1, 7 dB | matches the NumPy S-curve, zero crossing at 0 for mu = 0 | every point within tolerance, mu = 0 crossing at +0.0013 ± 0.0022 symbol | `tgt-timing-scurve` |
-| Timing jitter variance against the float loop, mu = 1, 5 dB | within 1 dB per carrier | -0.69 to +0.58 dB over 32 carriers | `tgt-timing-jitter-long-p1_5db` |
-| same, mu = 1, 10 dB | within 1 dB | -0.52 to +0.15 dB | `tgt-timing-jitter-long-p1_10db` |
-| same, mu = 0, 5 dB and 10 dB | within 1 dB | -0.02 to +0.05 dB | `tgt-timing-jitter-long-0_5db`, `-0_10db` |
-| same, mu = -1, 5 dB and 10 dB | within 1 dB | -0.01 to +0.01 dB | `tgt-timing-jitter-long-m1_5db`, `-m1_10db` |
-| Lock time, 4-PSK, 7 dB, \|dfT\| up to 1e-2, 64 trials | 95% lock within 8,000 symbols, no false lock | 64 of 64 locked (median 2,047, 95th percentile 3,055 symbols), but 4 trials show 149 false-lock symbols in all | `tgt-carrier-lock` (small build) |
-| 8-PSK implementation loss at SER 1e-2, roll-off 0.1, mu = 1 | at most 0.3 dB, no slip | 0.48 dB at 2.2 samples per symbol, slips at 4.0 | `tgt-carrier-loss` (small build) |
-| same, mu = -1 | at most 0.3 dB, no slip | 0.09 dB at 2.2, 0.11 dB at 4.0, no slip | `tgt-carrier-loss-mum1` (small build) |
-| Loss breakdown, mu = 1, 2.2 / 4.0 samples per symbol | (diagnosis) | matched filter 0.000 / 0.001, interpolator 0.029 / 0.007, timing loop 0.436 / 0.089, carrier loop 0.043 / 0.031 dB | `tgt-loss-steps` (bit-exact model, small build) |
-| Noise for 20,000 symbols, then signal | locks within the lock-time target | 8 of 8, slowest 4,574 symbols | `tgt-carrier-onset` (small build) |
+| Open-loop S-curve, 4-PSK, roll-off 0.1, 7 dB | matches the NumPy S-curve, zero crossing at 0 for mu = 0 | every point within tolerance (CI run) | `tgt-timing-scurve` |
+| Timing jitter variance against the float loop, mu = 1, 5 dB | within 1 dB per carrier | -0.69 to +0.58 dB over 32 carriers (earlier RTL) | `tgt-timing-jitter-long-p1_5db` |
+| same, mu = 1, 10 dB | within 1 dB | -0.52 to +0.15 dB (earlier RTL) | `tgt-timing-jitter-long-p1_10db` |
+| same, mu = 0, 5 dB and 10 dB | within 1 dB | -0.02 to +0.05 dB (earlier RTL) | `tgt-timing-jitter-long-0_5db`, `-0_10db` |
+| same, mu = -1, 5 dB and 10 dB | within 1 dB | -0.01 to +0.01 dB (earlier RTL) | `tgt-timing-jitter-long-m1_5db`, `-m1_10db` |
+| Lock time, 4-PSK, roll-off 0.1, BLT 1e-3, 7 dB, \|dfT\| up to 1e-2, reset registers, 64 trials per mu | 95% lock within 8,000 symbols, no false lock | mu = 0: 64 of 64 (median 2,642, slowest 4,484 symbols), no false lock. mu = -1: 64 of 64 (median 2,550, slowest 3,417), no false lock. mu = 1: 62 of 64 (median 2,895), 5,314 false-lock symbols | `tgt-carrier-lock` (small build) |
+| 8-PSK implementation loss at SER 1e-2, roll-off 0.1, mu = 1 | at most 0.3 dB, no slip | 0.31 dB at 2.2 samples per symbol (0.48 before the step-scaled loop gain), slips at 4.0 | `tgt-carrier-loss` (small build) |
+| same, mu = -1 | at most 0.3 dB, no slip | 0.09 dB at 2.2, 0.11 dB at 4.0, no slip (earlier RTL) | `tgt-carrier-loss-mum1` (small build) |
+| Loss breakdown, mu = 1, 2.2 / 4.0 samples per symbol | (diagnosis) | matched filter 0.000 / 0.001, interpolator 0.029 / 0.007, timing loop 0.436 / 0.089, carrier loop 0.043 / 0.031 dB (earlier RTL) | `tgt-loss-steps` (bit-exact model, small build) |
+| QPSK to 16-APSK switch at 14 dB beside running carriers | locks within the lock-time target, then the symbol error rate of a fresh 16-APSK carrier within 3 sigma | both lock bits held from the switch on, SER 4.94e-2 against 4.88e-2 (sigma 2.1e-3) | `tgt-switch` (small build) |
+| 16-APSK LLR sign errors at 18 dB, RING 0x292, 0x326, 0x7FF | within 3 sigma of an ideal float receiver's bit errors | met on b2 and b3 and at 0x7FF; missed on b0 and b1 at 0x292 (20 and 23 against 8 and 10 in 33,009 bits) and on b1 at 0x326 (10 against 4) | `tgt-llr` (small build) |
+| 8-PSK slip at low Es/N0 | lock drops within the stated bound, reacquires within 8,000 symbols on every carrier | lock falls, but 4 of 8 carriers do not relock within 8,000 symbols | `tgt-slip` (small build) |
+| Carrier lock after loss of signal | falls within the stated bound | 134 symbols at the reset `CLOCK` on 8 of 8 carriers | `unit-cpr` |
+| Noise for 20,000 symbols, then signal | locks within the lock-time target | 8 of 8, slowest 4,574 symbols (earlier RTL, roll-off 0.35) | `tgt-carrier-onset` (small build) |
 | Es/N0 and frequency readback | against the generator's truth | ESN0 within 0.68 dB from 6 to 18 dB, FREQ within 4e-5 turn per symbol | `tgt-estimator` (small build) |
-| Clock at the slow corner, before placement | 2,353 ps | +512 ps at the top, every unit positive at 32 and 8 carriers | `make synth-pzl_demod`, `make synth-<unit>` |
-| Layout of `pzl_ingress`, 32 carriers | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passed: no DRC violation, WC setup +1,051 ps and hold +31 ps, BC setup +1,273 ps and hold +24 ps (27,888 instances with fill and taps) | `make pnr-pzl_ingress` |
-| Synthesized large build leaves reset from unknown state in Icarus | every control output known | passed, and an `ID` read waiting from the first cycle after release completes | `make gl-reset` |
-| Cells, large build | about 150,000 (guide) | 406,246 (60,668 flops, 34 tiles, 992 clock gates); 515,709 before the storage change | `make synth-pzl_demod` |
-| Cells per layout block, 32 carriers | at most 40,000 | `pzl_ingress` 10,102, `pzl_mf_rail` 34,494, `pzl_interp` 26,480, `pzl_ctx_egress` 6,075; over: `pzl_ted` 86,722, `pzl_cpr` 52,350, `pzl_demap` 113,574, `pzl_ctx` 53,010 | `make synth-<unit>` |
-| Mutants | every one killed, proved equivalent or waived (at most two) | 29 killed, 1 waived | `make mutants` |
-| Line and branch coverage of the RTL over the top-level tests | at least 90% each, every cover point hit | 99.8% of lines (2,322 of 2,327), 98.1% of branches (790 of 805), 25 of 25 cover points, one exclusion | `make coverage` |
-| Formal, `pzl_ctx` of the small build, two carriers live | proofs of isolation and sequence continuity | bounded checks pass, depths in `doc/verification.rst` and in the known issues | `make formal` |
-| CI wall time on this machine (8 cores) | about half an hour | 37.8 minutes for the whole of `.ci/run` on a clean clone: lint and elab 1, testbench builds 10, the tests 25 (the mutant run ends last), coverage and formal 2 | `.ci/run` |
+SYNTH_ROWS
+| Layout of `pzl_ingress`, 32 carriers | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passed: no DRC violation, WC setup +1,051 ps and hold +31 ps, BC setup +1,273 ps and hold +24 ps (earlier RTL, before its stage banks were gated and with a minimum input delay of 50 ps) | `make pnr-pzl_ingress` |
+PNR_ROWS
+| Synthesized netlist leaves reset from unknown state in Icarus | every control output known | passed on the large and the small build (earlier RTL) | `make gl-reset` |
+| Synthesized small build against the bit-exact model | every beat matches | `random_qpsk` and `random_mixed`, 13,749 and 13,509 beats matched (earlier RTL) | `make gl-test` |
+| Dynamic power, 4 of 32 carriers enabled against 32 of 32 | under 35% | 19.2% (43.8 against 228.3 mW, typical corner, unplaced netlist, activity of flop, latch, clock-gate and tile outputs from the VCD and propagated through the logic by OpenSTA) (earlier RTL) | `make power` |
+| Mutants | every one killed, proved equivalent or waived (at most two) | MUTANT_ROW | `make mutants` |
+| Line and branch coverage of the RTL over the top-level tests | at least 90% each, every cover point hit | COVERAGE_ROW | `make coverage` |
+| Formal, small build | proofs of isolation and sequence continuity, commit bounds and read-modify-write spacing | commit rules and the shadow lock proved unbounded by induction on `pzl_ctx_commit` and `pzl_ctx_apb`, ingress and matched filter spacing proved unbounded, FIFO, beat and isolation properties of `pzl_ctx` bounded to 8 to 12 cycles, 17 runs pass | `make formal` |
+| CI wall time on this machine (8 cores) | about half an hour | CI_ROW | `.ci/run` |
 
 ## Known issues
 
@@ -160,66 +164,55 @@ This is the one list of known issues, missed targets and features not yet
 built. Tests that are expected to fail are also named in
 `dv/known_issues.txt` for the test runner.
 
-* Lock-time target missed (`tgt-carrier-lock`, `tgt-lock-short`): every
-  trial locks within 8,000 symbols, but in 4 of 64 trials the true timing
-  error wanders to 0.100 to 0.110 symbol rms for up to 58 symbols while both
-  lock bits are set, which counts as false lock. Two design attempts were
-  made.
-* 8-PSK implementation loss missed (`tgt-carrier-loss`): 0.48 dB at 2.2
-  samples per symbol against 0.3 dB, and slips at 4.0 samples per symbol
-  and 14.25 dB, with mu = 1. Two design attempts were made. The breakdown
-  (`make tgt-loss-steps`, table in `doc/verification.rst`) puts 0.44 of the
-  0.53 dB at 2.2 in the timing loop's jitter, from the self-noise of the
-  mu = 1 detector at roll-off 0.1, and shows that the slips at 4.0 are a
-  timing hang-up near half a symbol before timing lock, not carrier cycle
-  slips. The fixed-point matched filter and the interpolator add 0.03 dB.
-  With mu = -1 on the same stream the RTL meets the target
-  (`tgt-carrier-loss-mum1`: 0.09 dB at 2.2, 0.11 dB at 4.0, no slip), so
-  mu = -1 is the setting to program for PSK at small roll-off.
+* Lock-time target missed with mu = 1 (`tgt-carrier-lock`,
+  `tgt-lock-short`): at roll-off 0.1, 62 of 64 trials lock within 8,000
+  symbols, and 5,314 symbols have both lock bits set while the true timing
+  error is outside the bounds. The mu = 1 loop wanders to about 0.1 symbol
+  at this roll-off, and the timing lock statistic (the mean deviation of
+  the on-time power) cannot tell that from correct timing. With mu = 0 and
+  mu = -1 the target is met. Two design attempts were made.
+* 8-PSK implementation loss with mu = 1 (`tgt-carrier-loss`): 0.31 dB at
+  2.2 samples per symbol against 0.3 dB, and slips at 4.0 samples per
+  symbol at 14.25 dB. The slips at 4.0 are a timing hang-up near half a
+  symbol before timing lock (`make tgt-loss-steps`). With mu = -1 the
+  target was met on the earlier RTL (`tgt-carrier-loss-mum1`). Two design
+  attempts were made. A Farrow filter designed for the matched filter's
+  passband (an estimated 0.025 dB at 2.2) was written but not taken, because its
+  constant multipliers took `pzl_interp` to 42,287 cells, over the layout
+  limit.
 * 8-PSK cycle slip (`tgt-slip`): carrier lock falls after a provoked phase
-  step and returns, but not within 8,000 symbols on 3 of 8 carriers, and
-  lock stays set for up to 200 symbols after the step.
-* 16-APSK LLR signs (`tgt-llr`): 1.9e-3 wrong signs on b0 at 18 dB against
-  the test's 1e-3, from the inner-ring weight in the phase detector. The
-  carrier loop's 16-APSK ring threshold is fixed at 0.75 of the nominal
-  amplitude and does not follow `RING`.
-* The reset `TLOCK` (averaging 2^11 symbols) does not reach lock at roll-off
-  0.10 and 7 dB. `doc/datapath/ted.rst` gives the value to program for small
-  roll-offs.
+  step, but 4 of 8 carriers do not relock within 8,000 symbols, and lock
+  stays set for 38 to 200 symbols outside the bounds before it falls. The
+  decision-directed frequency detector has almost no slope for 8-PSK at
+  this Es/N0, so reacquisition rests on the PLL drifting. A differential
+  detector on the previous stripped symbol is the candidate fix. The
+  specification states a lock drop bound after loss of signal (134 symbols
+  at the reset `CLOCK`) but none after a slip, so the test uses its own
+  limit of 2,000 symbols.
+* 16-APSK LLR signs (`tgt-llr`): at the two lower ring ratios b0 and b1
+  have up to about twice the float receiver's sign errors.
 * The M2M4 estimate reads up to 0.8 dB high on 16-APSK at 18 dB with the
   reset `EST`. The floating-point M2M4 shows the same bias.
-* Layout size missed after the first attempt at the storage change: at 32
-  carriers `pzl_ted` (86,722 cells), `pzl_cpr` (52,350), `pzl_demap`
-  (113,574) and `pzl_ctx` (53,010) exceed the 40,000-cell limit, and
-  `pzl_ted`, `pzl_cpr` and `pzl_demap` also do at 8. What remains is mostly
-  arithmetic and pipeline registers, so they need the layout sub-blocks
-  proposed in `doc/synthesis.rst`, and `pzl_demap_metric` needs a new module
-  boundary for that. The active configuration of the interpolator,
-  detector, carrier loop and demapper stays in flop rows with a read
-  multiplexer, because a direct apply loads many carriers in one cycle. The
-  whole large build is 406,246 cells against a guide of about 150,000.
-* `make pnr` has been run on `pzl_ingress` only. The other layout blocks
-  are not laid out yet, and the gate-level test of a synthesized netlist
-  against the model is not built.
-* The power target is not measured: `make power` synthesizes and converts
-  the netlist, but the Verilator build of the 400,000-cell netlist did not
-  finish. The ingress stage banks and most carrier loop and demapper stage
-  banks are not clock-gated yet.
+* Layout: `make pnr` passed on `pzl_ingress` only, before its stage banks
+  were gated. PNR_KNOWN
+* `make power` and `make gl-test` were run on the RTL from before the
+  active configuration moved into arrays and before the ingress, carrier
+  loop and demapper stage banks were gated, and not again. The power
+  measurement traces only flop, latch, clock-gate and tile outputs, and
+  OpenSTA propagates the activity of the logic between them (74% of the
+  power with 32 carriers).
+* The whole large build is LARGE_CELLS cells against a guide of about
+  150,000. Carrying the detector's loop configuration with the token through
+  23 stages costs about 1,400 flops.
 * Mutant m06 (an enable stuck at 1 in the Farrow filter) is waived: eqy
   proved 165 of 166 partitions and left the multiplier partition undecided.
-* `make formal` proves properties of `pzl_ctx` only, by bounded checks
-  from reset: sequence continuity, FIFO reads, drop flags and beat content
-  to 11 or 12 cycles, which reach no full FIFO, drop or sequence wrap, and
-  isolation at `pzl_ctx` to 8 and 12 cycles. The commit-bound proofs
-  (`make formal-commit`, 60 and 206 cycles) passed before the storage
-  change but no longer finish within their time limit, so they are out of
-  `make formal` and the bound is checked in simulation only. Isolation of
-  the units in front of `pzl_ctx` is not proved and rests on
-  `tb-isolation`, and the read-modify-write spacing rules are asserted in
+* Formal: isolation is proved at `pzl_ctx` only, to 8 and 12 cycles, and
+  no datapath block was abstracted for a proof of the whole chain, so the
+  isolation of the units in front of `pzl_ctx` rests on `tb-isolation`.
+  The FIFO properties are bounded to 11 and 12 cycles and reach no full
+  FIFO, drop or sequence wrap. The read-modify-write spacing of the
+  interpolator, detector, carrier loop and demapper is asserted in
   simulation only.
-* `make coverage` counts the top-level tests only. Reachable saturation and
-  limit branches in the ingress, detector, reciprocal normalizer,
-  interpolator, estimator, `DROPS` and the ring-ratio unit are not hit.
-* The demapper's arrays stay flop rows at 32 carriers because each is under
-  4,096 bits, and the detector's four arrays are written at four different
-  stages, so neither unit has tiles.
+* `make coverage` counts the top-level tests only.
+* `verible-verilog-format` crashes on the detector and carrier loop files,
+  which are formatted by hand.
