@@ -1,6 +1,13 @@
 set clock_period 2353
 set input_delay_max 470
-set input_delay_min 50
+
+# a block's inputs are launched by registers and tiles of the parent at the end
+# of the same clock tree, so they cannot arrive before that tree's insertion
+# delay and a clock-to-q. With 50 ps the matched filter rail, whose history
+# input goes straight into gated-clock registers, needed more hold buffers than
+# the flow allows. The value is an assumption about the parent, and only a hold
+# check of the assembled top can confirm it.
+set input_delay_min 450
 set output_delay_max 470
 set output_delay_min 0
 
