@@ -512,6 +512,40 @@ its extracted parasitics at the ``WC`` and ``BC`` corners, and
 no DRC violation and no unrouted net, and setup and hold slack are not
 negative at either corner.
 
+Every input has a maximum delay of 470 ps and a minimum delay of 450 ps,
+and every output a maximum of 470 ps and a minimum of 0 ps. The minimum
+input delay stands for a launch by registers of the parent at the end of the
+same clock tree. With the earlier 50 ps, hold repair at the inputs of
+``pzl_mf_rail``, whose 936-bit history goes straight into gated-clock
+registers, inserted 7,218 buffers at clock tree synthesis and stopped at the
+flow's buffer limit with hold still 135 ps short.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 17 17 17 17
+
+   * - Block (32 carriers)
+     - DRC
+     - WC setup / hold (ps)
+     - BC setup / hold (ps)
+     - Instances
+     - Note
+   * - ``pzl_ingress``
+     - 0
+     - +1,051 / +31
+     - +1,273 / +24
+     - 27,888
+     - RTL before its stage banks were gated, minimum input delay 50 ps
+   * - ``pzl_mf_rail``
+     - 0
+     - +802 / +31
+     - +1,417 / +16
+     - 86,261
+     - current RTL and constraints
+
+The instance counts include fill and tap cells. No other block has been
+laid out.
+
 ``make gl-reset`` runs the synthesized netlist in Icarus from unknown
 values with the platform's cell models and the project's tile models. It
 holds reset for eight cycles, checks that ``s_axis_tready``, ``pready``,

@@ -149,7 +149,7 @@ configuration moved into per-carrier arrays, and were not run again.
 | Es/N0 and frequency readback | against the generator's truth | ESN0 within 0.68 dB from 6 to 18 dB, FREQ within 4e-5 turn per symbol | `tgt-estimator` (small build) |
 SYNTH_ROWS
 | Layout of `pzl_ingress`, 32 carriers | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passed: no DRC violation, WC setup +1,051 ps and hold +31 ps, BC setup +1,273 ps and hold +24 ps (earlier RTL, before its stage banks were gated and with a minimum input delay of 50 ps) | `make pnr-pzl_ingress` |
-PNR_ROWS
+| Layout of `pzl_mf_rail`, 32 carriers | same | passed: no DRC violation, WC setup +802 ps and hold +31 ps, BC setup +1,417 ps and hold +16 ps (86,261 instances with fill and taps) | `make pnr PNR_BLOCKS=pzl_mf_rail` |
 | Synthesized netlist leaves reset from unknown state in Icarus | every control output known | passed on the large and the small build (earlier RTL) | `make gl-reset` |
 | Synthesized small build against the bit-exact model | every beat matches | `random_qpsk` and `random_mixed`, 13,749 and 13,509 beats matched (earlier RTL) | `make gl-test` |
 | Dynamic power, 4 of 32 carriers enabled against 32 of 32 | under 35% | 19.2% (43.8 against 228.3 mW, typical corner, unplaced netlist, activity of flop, latch, clock-gate and tile outputs from the VCD and propagated through the logic by OpenSTA) (earlier RTL) | `make power` |
@@ -193,8 +193,12 @@ built. Tests that are expected to fail are also named in
   have up to about twice the float receiver's sign errors.
 * The M2M4 estimate reads up to 0.8 dB high on 16-APSK at 18 dB with the
   reset `EST`. The floating-point M2M4 shows the same bias.
-* Layout: `make pnr` passed on `pzl_ingress` only, before its stage banks
-  were gated. PNR_KNOWN
+* Layout: `make pnr` passed on `pzl_ingress` (before its stage banks were
+  gated, with a minimum input delay of 50 ps) and on `pzl_mf_rail`. The
+  other layout blocks are not laid out. The minimum input delay of 450 ps in
+  `syn/constraints.sdc` assumes that the parent launches every block input
+  from the end of the same clock tree, and no layout of the assembled top
+  checks it.
 * `make power` and `make gl-test` were run on the RTL from before the
   active configuration moved into arrays and before the ingress, carrier
   loop and demapper stage banks were gated, and not again. The power
