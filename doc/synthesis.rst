@@ -150,11 +150,11 @@ fails at either size.
      - Slack (ps)
      - Cells (8), slack (ps)
    * - ``pzl_ingress``
-     - 10,102
-     - 1,598
+     - 9,299
+     - 1,605
      - 0
-     - 66
-     - 1,203
+     - 73
+     - 1,288
      - 5,810, 1,245
    * - ``pzl_mf_rail``
      - 34,494
@@ -171,25 +171,25 @@ fails at either size.
      - 849
      - 81,326, 840
    * - ``pzl_interp``
-     - 26,480
-     - 3,450
+     - 28,912
+     - 3,552
      - 5
-     - 40
-     - 874
+     - 41
+     - 719
      - 29,926, 878
    * - ``pzl_ted``
-     - 86,722
-     - 14,020
+     - 83,111
+     - 15,807
      - 0
-     - 197
-     - 718
+     - 232
+     - 784
      - not run
    * - ``pzl_cpr``
-     - 52,350
-     - 7,287
+     - 51,727
+     - 8,138
      - 4
-     - 34
-     - 907
+     - 82
+     - 531
      - 44,195, 812
    * - ``pzl_demap``
      - 116,494
@@ -254,17 +254,21 @@ two. Before this change ``pzl_demap`` had 113,574 cells, 16,971 flops, 195
 clock gates and +665 ps at 32 carriers and 93,737 cells and +592 ps at 8.
 The small build was not run again.
 
-The ``pzl_ted`` figures are from its RTL one commit before the final one,
-which makes the active rows load from their own carrier's shadow and was not
-synthesized again. The small build of ``pzl_ted`` was not synthesized.
+The 32-carrier rows were measured by one ``make synth`` on the current
+RTL, with the active configuration of the interpolator, detector, carrier
+loop and demapper in per-carrier arrays and every unit's stage banks gated.
+The 8-carrier column is from the earlier RTL, and ``pzl_ted`` and the
+demapper blocks were not synthesized at 8 carriers.
 
-The whole large build (``make synth-pzl_demod``) came to 406,246 cells and
-60,668 flops, with 34 tiles, 992 clock gates and +512 ps of slack (worst
-path ``u_ted.u_lock.sp_s7`` to ``on_prod_s8``, 38 cells). Before the
-storage change it was 515,709 cells and 76,845 flops with 26 tiles, 432
-clock gates and +489 ps. The matched filter history, the interpolator's
-correction queue and context word, the carrier loop's context word and the
-output FIFO are now tiles.
+The whole large build (``make synth-pzl_demod``) came to 409,381 cells and
+65,149 flops, with 34 tiles, 1,202 clock gates and +399 ps of slack (worst
+path from ``paddr`` to a gap counter of ``pzl_ctx_stats``). Before the
+active configuration moved into arrays it was 406,246 cells and 60,668
+flops with 992 clock gates, and before the storage change 515,709 cells.
+The configuration arrays are each below 4,096 bits and stay flop rows, and
+the detector carries its loop configuration with the token to the loop
+filter, which adds about 1,400 flops, so the move did not reduce the cell
+count.
 
 What remains in each unit is mostly datapath and pipeline.
 
@@ -442,11 +446,11 @@ by output bits.
      - 22,985
      - 11, 1,084, 4,126
    * - ``pzl_cpr_detect``
-     - 16,729
+     - 18,281
+     - 2,292
      - 0
      - 0
-     - 2,137
-     - 0
+     - 1,131
      - 14,592
      - 18, 187, 475
    * - ``pzl_demap``
