@@ -227,11 +227,11 @@ fails at either size.
      - 689
      - not run
    * - ``pzl_ctx``
-     - 53,010
-     - 9,884
+     - 54,218
+     - 10,108
      - 4
      - 265
-     - 652
+     - 559
      - 19,826, 793
    * - ``pzl_ctx_apb``
      - 31,068
