@@ -158,7 +158,7 @@ configuration moved into per-carrier arrays, and were not run again.
 | Mutants | every one killed, proved equivalent or waived (at most two) | 29 killed, 1 waived (five rows whose lines left the RTL were replaced by new draws) | `make mutants` |
 | Line and branch coverage of the RTL over the top-level tests | at least 90% each, every cover point hit | 99.3% of lines (2,283 of 2,299), 97.6% of branches (760 of 779), 25 of 25 cover points, one exclusion | `make coverage` |
 | Formal, small build | proofs of isolation and sequence continuity, commit bounds and read-modify-write spacing | commit rules and the shadow lock proved unbounded by induction on `pzl_ctx_commit` and `pzl_ctx_apb`, ingress and matched filter spacing proved unbounded, FIFO, beat and isolation properties of `pzl_ctx` bounded to 8 to 12 cycles, 17 runs pass | `make formal` |
-| CI wall time on this machine (8 cores) | about half an hour | CI_ROW | `.ci/run` |
+| CI wall time on this machine (8 cores) | about half an hour | 44.2 minutes for the whole of `.ci/run` on a clean clone, with a lower-priority synthesis and layout running beside it; the mutant run ends the tests, and the 17 formal runs follow coverage | `.ci/run` |
 
 ## Known issues
 
