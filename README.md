@@ -207,6 +207,9 @@ built. Tests that are expected to fail are also named in
   measurement traces only flop, latch, clock-gate and tile outputs, and
   OpenSTA propagates the activity of the logic between them (74% of the
   power with 32 carriers).
+* `make synth` was run again at 32 carriers only (18 runs, every layout
+  block within 40,000 cells). The small build was not synthesized again,
+  and `pzl_ted` and the demapper blocks never at 8 carriers.
 * The whole large build is 409,381 cells against a guide of about
   150,000. Carrying the detector's loop configuration with the token through
   23 stages costs about 1,400 flops.
