@@ -59,15 +59,17 @@ simulator applies the reset only on an edge of ``rst_n`` or of the gated
 clock, and a testbench may hold ``rst_n`` low from time zero.
 
 Flops that run on ``clk`` are the valid bits of every stage, the slot
-counter, control state and the APB interface. The units ``pzl_ingress``,
-``pzl_interp``, ``pzl_cpr`` and ``pzl_demap``, the CORDIC and
-``pzl_ted_norm_recip`` still hold their registers with enable multiplexers.
+counter, control state and the APB interface. The stage banks of every
+unit are gated. The CORDIC and ``pzl_ted_norm_recip`` still hold their
+registers with enable multiplexers.
 
 ``pzl_gated_stage_checker`` (``pzl_gated_stage_open``) is bound to the
 gated stage chains of ``pzl_ted`` and ``pzl_ted_lock``, and
 ``pzl_mf_rail_gate_checker`` (``pzl_mf_stage_gate_open``) to
 ``pzl_mf_rail``. Both fail when a token enters a stage whose gate enable is
-low.
+low. ``pzl_gate_checker`` does the same for the stage banks of the
+ingress, the interpolator, the matched filter's third stage and the
+detector's entry, detector and loop stages.
 
 Measurement
 -----------
