@@ -125,10 +125,13 @@ round to its target.
 Farrow filter
 ~~~~~~~~~~~~~
 
-The interpolant of sample ``n`` is the cubic through ``x[n-3]``, ``x[n-2]``,
-``x[n-1]`` and ``x[n]`` evaluated at ``(n - 2) + mu``, in the middle interval.
-The two rails are computed alike. Let ``a = x[n-3]``, ``b = x[n-2]``,
-``c = x[n-1]`` and ``d = x[n]`` as 16-bit integers.
+The interpolant of sample ``n`` is a cubic in ``mu`` over ``x[n-3]``,
+``x[n-2]``, ``x[n-1]`` and ``x[n]`` that passes through ``x[n-2]`` at ``mu`` = 0
+and through ``x[n-1]`` at ``mu`` = 1, so it is evaluated at ``(n - 2) + mu`` in
+the middle interval. The two rails are computed alike. Let ``a = x[n-3]``,
+``b = x[n-2]``, ``c = x[n-1]`` and ``d = x[n]`` as 16-bit integers. Every
+division below is by a power of two and rounds towards minus infinity, which
+is an arithmetic right shift.
 
 .. list-table::
    :header-rows: 1
@@ -142,49 +145,63 @@ The two rails are computed alike. Let ``a = x[n-3]``, ``b = x[n-2]``,
      - ``min(floor((mu + 2^12) / 2^13), 2^17 - 1)``
      - 17, unsigned
      - ``2^-17``
-   * - ``t``
-     - ``floor(((d - a) * 43691 + 2^16) / 2^17)``
-     - 16
-     - ``2^-16``
    * - ``c3``
-     - ``t + (b - c)``
-     - 18
+     - ``floor((56440 (d - a) + 163814 (b - c) + 2^16) / 2^17)``
+     - 19
      - ``2^-16``
    * - ``c2``
-     - ``a + c - 2 b``
-     - 18
+     - ``floor((175610 a - 331953 b + 159515 c + 6291 d + 2^16) / 2^17)``
+     - 19
      - ``2^-16``
    * - ``c1``
      - ``2 (c - b) - c2 - c3``
-     - 18
+     - 19
      - ``2^-16``
    * - ``h2``
      - ``c2 + floor((c3 * m + 2^16) / 2^17)``
-     - 18
+     - 19
      - ``2^-16``
    * - ``h1``
-     - ``floor((h2 * m + c1 * 2^17 + 2^17) / 2^18)``
-     - 18
-     - ``2^-15``
+     - ``c1 + floor((h2 * m + 2^16) / 2^17)``
+     - 19
+     - ``2^-16``
    * - ``y``
-     - ``sat_16(floor((h1 * m + b * 2^17 + 2^16) / 2^17))``
+     - ``sat_16(b + floor((h1 * m + 2^17) / 2^18))``
      - 16
      - ``2^-15``
 
-``43691`` is ``2^18 / 6`` rounded, so ``t`` approximates ``(d - a) / 6`` and
-``c3``, ``c2`` and ``c1`` are the Lagrange coefficients of ``mu^3``, ``mu^2``
-and ``mu``. Because ``c1`` is derived from the other two, the cubic passes
-exactly through ``b`` at ``mu`` = 0 and through ``c`` at ``mu`` = 1 whatever the
-rounding of ``t``. No intermediate value can overflow its width for any
-input, so only ``y`` is saturated. Before saturation, the cubic can exceed
-full scale by up to 25 % for full-scale inputs.
+``y`` is the Horner form of ``b + C1 mu + C2 mu^2 + C3 mu^3``, with ``mu``
+read as a fraction (``mu / 2^30``) and
 
-Compared with the exact cubic through the same 16-bit samples at the exact
-``mu``, clipped to the Q1.15 range, ``y`` is in error by at most 1.67 LSB for
-any input. The terms are the rounding of ``m`` (0.29 LSB, from the largest
-slope of the cubic, 2.33 full scale per sample), of ``t`` and of the
-constant (0.13 LSB), of ``h2`` (0.25 LSB), of ``h1`` (0.5 LSB) and of ``y``
-(0.5 LSB).
+* ``C3 = 0.2153 (d - a) + 0.6249 (b - c)``,
+* ``C2 = 0.6699 a - 1.2663 b + 0.6085 c + 0.0240 d``,
+* ``C1 = (c - b) - C2 - C3``.
+
+These coefficients minimize the interpolation error over the band of
+roll-off 0.10 at 2.2 samples per symbol, weighted by the raised-cosine
+spectrum. The six integers are ``2^18`` times the coefficients of ``C3`` and
+``C2``, rounded to the nearest integer, so ``c3``, ``c2`` and ``c1`` hold twice
+``C3``, ``C2`` and ``C1``. Because ``c1`` is derived from the other two, the
+fixed-point cubic gives exactly ``b`` at ``m`` = 0 and would give exactly
+``c`` at ``m = 2^17``, whatever the rounding of ``c3`` and ``c2``. The
+coefficients of ``C2`` sum to 0.0361, not 0, so a constant input ``x`` is
+interpolated as ``x (1 - 0.0361 mu (1 - mu))``, which is at most 0.08 dB low
+at ``mu`` = 0.5.
+
+For any input the magnitude of ``c3`` stays below 110,200, of ``c2`` and
+``h2`` below 168,400, of ``c1`` below 135,600 and of ``h1`` below 153,900, so
+every intermediate value fits its 19 bits and only ``y`` is saturated. Before
+saturation the cubic can exceed full scale by up to 34 % for full-scale
+inputs. ``2 (c - b) - c2`` can overflow 19 bits, but the wrapped sum gives the
+correct ``c1``.
+
+Compared with the cubic of ``C3``, ``C2`` and ``C1`` in real arithmetic at the
+exact ``mu``, clipped to the Q1.15 range, ``y`` is in error by at most 1.78 LSB
+for any input. The terms are the rounding of ``m`` (0.31 LSB from the largest
+slope of the cubic, 2.44 full scale per unit of ``mu``, and 0.52 LSB where
+``m`` is clamped just below ``mu`` = 1), the rounding of the six integers and
+of ``c3`` and ``c2`` (0.26 LSB), of ``h2`` (0.25 LSB), of ``h1`` (0.25 LSB) and
+of ``y`` (0.5 LSB).
 
 Outputs and timing
 ~~~~~~~~~~~~~~~~~~
