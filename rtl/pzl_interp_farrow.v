@@ -25,9 +25,8 @@ module pzl_interp_farrow (
   input wire [PZL_ITP_FMU_W-1:0] mu_s2;
   output reg signed [PZL_DATA_W-1:0] interp_s10;
 
-  localparam SIXTH_PRODUCT_W = PZL_ITP_DIFF_W + PZL_ITP_SIXTH_W;
-  localparam SIXTH_W = SIXTH_PRODUCT_W - PZL_ITP_SIXTH_SHIFT;
-  localparam HIGH_W = PZL_ITP_PRODUCT_W - PZL_ITP_HORNER_SHIFT;
+  localparam TAP_PRODUCT_W = PZL_ITP_COEF_W + PZL_ITP_HORNER_SHIFT;
+  localparam HIGH_W = PZL_ITP_PRODUCT_W - PZL_ITP_OUT_SHIFT;
   localparam SAMPLE_EXT_W = HIGH_W - PZL_DATA_W;
 
   localparam signed [PZL_DATA_W-1:0] DATA_MAX = {1'b0, {(PZL_DATA_W - 1) {1'b1}}};
@@ -35,9 +34,11 @@ module pzl_interp_farrow (
   localparam signed [HIGH_W-1:0] Y_MAX = {{SAMPLE_EXT_W{1'b0}}, DATA_MAX};
   localparam signed [HIGH_W-1:0] Y_MIN = {{SAMPLE_EXT_W{1'b1}}, DATA_MIN};
 
-  localparam signed [SIXTH_PRODUCT_W-1:0] SIXTH_ROUND = 1 <<< (PZL_ITP_SIXTH_SHIFT - 1);
+  localparam [PZL_ITP_COEF_W-PZL_ITP_FMU_W-1:0] MU_PAD = 0;
+
+  localparam signed [TAP_PRODUCT_W-1:0] TAP_ROUND = 1 <<< (PZL_ITP_HORNER_SHIFT - 1);
   localparam signed [PZL_ITP_PRODUCT_W-1:0] HORNER_ROUND = 1 <<< (PZL_ITP_HORNER_SHIFT - 1);
-  localparam signed [PZL_ITP_PRODUCT_W-1:0] HORNER_ROUND_H1 = 1 <<< PZL_ITP_HORNER_SHIFT;
+  localparam signed [PZL_ITP_PRODUCT_W-1:0] OUT_ROUND = 1 <<< (PZL_ITP_OUT_SHIFT - 1);
 
   // stage enables
   reg [PZL_ITP_LAT-1:2] strobe_pipe;
@@ -67,53 +68,57 @@ module pzl_interp_farrow (
     if (strobe_pipe[7]) mu_s8 <= mu_s7;
   end
 
-  wire signed [PZL_ITP_COEF_W-1:0] mu_signed_s4 = $signed({1'b0, mu_s4});
-  wire signed [PZL_ITP_COEF_W-1:0] mu_signed_s6 = $signed({1'b0, mu_s6});
-  wire signed [PZL_ITP_COEF_W-1:0] mu_signed_s8 = $signed({1'b0, mu_s8});
+  wire signed [PZL_ITP_COEF_W-1:0] mu_signed_s4 = $signed({MU_PAD, mu_s4});
+  wire signed [PZL_ITP_COEF_W-1:0] mu_signed_s6 = $signed({MU_PAD, mu_s6});
+  wire signed [PZL_ITP_COEF_W-1:0] mu_signed_s8 = $signed({MU_PAD, mu_s8});
 
   // sample differences
   reg signed [PZL_ITP_DIFF_W-1:0] diff_da_s2;
-  reg signed [PZL_ITP_DIFF_W-1:0] sum_ac_s2;
   reg signed [PZL_ITP_DIFF_W-1:0] diff_bc_s2;
   reg signed [PZL_ITP_DIFF_W-1:0] diff_cb_s2;
+  reg signed [PZL_DATA_W-1:0] sample_a_s2;
   reg signed [PZL_DATA_W-1:0] sample_b_s2;
+  reg signed [PZL_DATA_W-1:0] sample_c_s2;
+  reg signed [PZL_DATA_W-1:0] sample_d_s2;
 
   always @(posedge clk) begin
     if (strobe_s1) begin
       diff_da_s2  <= sample_d_s1 - sample_a_s1;
-      sum_ac_s2   <= sample_a_s1 + sample_c_s1;
       diff_bc_s2  <= sample_b_s1 - sample_c_s1;
       diff_cb_s2  <= sample_c_s1 - sample_b_s1;
+      sample_a_s2 <= sample_a_s1;
       sample_b_s2 <= sample_b_s1;
+      sample_c_s2 <= sample_c_s1;
+      sample_d_s2 <= sample_d_s1;
     end
   end
 
-  // sixth of the outer difference, c2
-  wire signed [PZL_ITP_COEF_W-1:0] sample_b_twice_s2 =
-      {{(PZL_ITP_COEF_W - PZL_DATA_W - 1) {sample_b_s2[PZL_DATA_W-1]}}, sample_b_s2, 1'b0};
+  // c3 and c2 from the constant taps
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [SIXTH_PRODUCT_W-1:0] sixth_product_s2 =
-      diff_da_s2 * $signed(PZL_ITP_SIXTH) + SIXTH_ROUND;
+  wire signed [TAP_PRODUCT_W-1:0] c3_product_s2 =
+      diff_da_s2 * PZL_ITP_C3_DA + diff_bc_s2 * PZL_ITP_C3_BC + TAP_ROUND;
+  wire signed [TAP_PRODUCT_W-1:0] c2_product_s2 =
+      sample_a_s2 * PZL_ITP_C2_A + sample_b_s2 * PZL_ITP_C2_B + sample_c_s2 * PZL_ITP_C2_C
+      + sample_d_s2 * PZL_ITP_C2_D + TAP_ROUND;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg signed [SIXTH_W-1:0] sixth_s3;
+  reg signed [PZL_ITP_COEF_W-1:0] c3_s3;
   reg signed [PZL_ITP_COEF_W-1:0] c2_s3;
-  reg signed [PZL_ITP_DIFF_W-1:0] diff_bc_s3;
   reg signed [PZL_ITP_DIFF_W-1:0] diff_cb_s3;
   reg signed [PZL_DATA_W-1:0] sample_b_s3;
 
   always @(posedge clk) begin
     if (strobe_pipe[2]) begin
-      sixth_s3    <= sixth_product_s2[SIXTH_PRODUCT_W-1:PZL_ITP_SIXTH_SHIFT];
-      c2_s3       <= sum_ac_s2 - sample_b_twice_s2;
-      diff_bc_s3  <= diff_bc_s2;
+      c3_s3       <= c3_product_s2[TAP_PRODUCT_W-1:PZL_ITP_HORNER_SHIFT];
+      c2_s3       <= c2_product_s2[TAP_PRODUCT_W-1:PZL_ITP_HORNER_SHIFT];
       diff_cb_s3  <= diff_cb_s2;
       sample_b_s3 <= sample_b_s2;
     end
   end
 
-  // c3 and the c1 partial sum, which wraps harmlessly because c1 fits
-  wire signed [PZL_ITP_COEF_W-1:0] diff_cb_twice_s3 = {diff_cb_s3, 1'b0};
+  // c1 partial sum, which wraps harmlessly because c1 fits
+  wire signed [PZL_ITP_COEF_W-1:0] diff_cb_twice_s3 =
+      {{(PZL_ITP_COEF_W - PZL_ITP_DIFF_W - 1) {diff_cb_s3[PZL_ITP_DIFF_W-1]}}, diff_cb_s3, 1'b0};
 
   reg signed [PZL_ITP_COEF_W-1:0] c3_s4;
   reg signed [PZL_ITP_COEF_W-1:0] c2_s4;
@@ -122,7 +127,7 @@ module pzl_interp_farrow (
 
   always @(posedge clk) begin
     if (strobe_pipe[3]) begin
-      c3_s4         <= sixth_s3 + diff_bc_s3;
+      c3_s4         <= c3_s3;
       c2_s4         <= c2_s3;
       partial_c1_s4 <= diff_cb_twice_s3 - c2_s3;
       sample_b_s4   <= sample_b_s3;
@@ -163,40 +168,35 @@ module pzl_interp_farrow (
 
   // h2 * mu
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [PZL_ITP_PRODUCT_W-1:0] product2_s6 = h2_s6 * mu_signed_s6 + HORNER_ROUND_H1;
+  wire signed [PZL_ITP_PRODUCT_W-1:0] product2_s6 = h2_s6 * mu_signed_s6 + HORNER_ROUND;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg signed [HIGH_W-1:0] product2_high_s7;
+  reg signed [PZL_ITP_COEF_W-1:0] product2_high_s7;
   reg signed [PZL_ITP_COEF_W-1:0] c1_s7;
   reg signed [PZL_DATA_W-1:0] sample_b_s7;
 
   always @(posedge clk) begin
     if (strobe_pipe[6]) begin
-      product2_high_s7 <= product2_s6[PZL_ITP_PRODUCT_W-1:PZL_ITP_HORNER_SHIFT];
+      product2_high_s7 <= product2_s6[PZL_ITP_COEF_W+PZL_ITP_HORNER_SHIFT-1:PZL_ITP_HORNER_SHIFT];
       c1_s7            <= c1_s6;
       sample_b_s7      <= sample_b_s6;
     end
   end
 
-  // h1 is one bit coarser than h2 because its range exceeds 2.0
-  wire signed [HIGH_W-1:0] c1_wide_s7 = {c1_s7[PZL_ITP_COEF_W-1], c1_s7};
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [HIGH_W-1:0] h1_sum_s7 = product2_high_s7 + c1_wide_s7;
-  /* verilator lint_on UNUSEDSIGNAL */
-
+  // h1, which wraps harmlessly like c1
   reg signed [PZL_ITP_COEF_W-1:0] h1_s8;
   reg signed [PZL_DATA_W-1:0] sample_b_s8;
 
   always @(posedge clk) begin
     if (strobe_pipe[7]) begin
-      h1_s8       <= h1_sum_s7[HIGH_W-1:1];
+      h1_s8       <= product2_high_s7 + c1_s7;
       sample_b_s8 <= sample_b_s7;
     end
   end
 
   // h1 * mu
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [PZL_ITP_PRODUCT_W-1:0] product1_s8 = h1_s8 * mu_signed_s8 + HORNER_ROUND;
+  wire signed [PZL_ITP_PRODUCT_W-1:0] product1_s8 = h1_s8 * mu_signed_s8 + OUT_ROUND;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg signed [HIGH_W-1:0] product1_high_s9;
@@ -204,7 +204,7 @@ module pzl_interp_farrow (
 
   always @(posedge clk) begin
     if (strobe_pipe[8]) begin
-      product1_high_s9 <= product1_s8[PZL_ITP_PRODUCT_W-1:PZL_ITP_HORNER_SHIFT];
+      product1_high_s9 <= product1_s8[PZL_ITP_PRODUCT_W-1:PZL_ITP_OUT_SHIFT];
       sample_b_s9      <= sample_b_s8;
     end
   end

@@ -15,13 +15,20 @@ localparam PZL_ITP_COUNT_W  = PZL_ITP_QUEUE_AW + 1;
 // farrow filter
 localparam PZL_ITP_FMU_W      = 17;
 localparam PZL_ITP_MU_DROP    = PZL_MU_W - PZL_ITP_FMU_W - 1;
-localparam PZL_ITP_COEF_W     = 18;
+localparam PZL_ITP_COEF_W     = 19;
 localparam PZL_ITP_DIFF_W     = PZL_DATA_W + 1;
-localparam PZL_ITP_SIXTH_W    = 17;
-localparam [PZL_ITP_SIXTH_W-1:0] PZL_ITP_SIXTH = 17'd43691;
-localparam PZL_ITP_SIXTH_SHIFT = 17;
 localparam PZL_ITP_HORNER_SHIFT = 17;
+localparam PZL_ITP_OUT_SHIFT  = 18;
 localparam PZL_ITP_PRODUCT_W  = 2 * PZL_ITP_COEF_W;
+
+// passband cubic, 2^18 times the coefficients of c3 and c2
+localparam PZL_ITP_TAP_W = 20;
+localparam signed [PZL_ITP_TAP_W-1:0] PZL_ITP_C3_DA = 20'sd56440;
+localparam signed [PZL_ITP_TAP_W-1:0] PZL_ITP_C3_BC = 20'sd163814;
+localparam signed [PZL_ITP_TAP_W-1:0] PZL_ITP_C2_A  = 20'sd175610;
+localparam signed [PZL_ITP_TAP_W-1:0] PZL_ITP_C2_B  = -20'sd331953;
+localparam signed [PZL_ITP_TAP_W-1:0] PZL_ITP_C2_C  = 20'sd159515;
+localparam signed [PZL_ITP_TAP_W-1:0] PZL_ITP_C2_D  = 20'sd6291;
 localparam PZL_ITP_HIST       = 3;
 
 // timing

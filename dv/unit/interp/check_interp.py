@@ -11,8 +11,8 @@ W_MAX = (1 << 32) - 1
 LATENCY = 10
 QUEUE_DEPTH = 4
 MARK_LEAD = 16
-# worst-case distance from the ideal cubic, in LSB of Q1.15
-TOLERANCE = 1.67
+# worst-case distance from the designed cubic, in LSB of Q1.15
+TOLERANCE = 1.78
 LOAD_KINDS = ("drain loads", "owed token loads", "marked loads")
 
 
@@ -24,30 +24,26 @@ def saturate16(value):
     return max(-32768, min(32767, value))
 
 
-def lagrange(samples, mu):
+def passband_cubic(samples, mu):
     a, b, c, d = (float(x) for x in samples)
-    weights = (
-        -mu * (mu - 1.0) * (mu - 2.0) / 6.0,
-        (mu + 1.0) * (mu - 1.0) * (mu - 2.0) / 2.0,
-        -(mu + 1.0) * mu * (mu - 2.0) / 2.0,
-        (mu + 1.0) * mu * (mu - 1.0) / 6.0,
-    )
-    value = weights[0] * a + weights[1] * b + weights[2] * c + weights[3] * d
+    c3 = 0.2153 * (d - a) + 0.6249 * (b - c)
+    c2 = 0.6699 * a - 1.2663 * b + 0.6085 * c + 0.0240 * d
+    c1 = (c - b) - c2 - c3
+    value = ((c3 * mu + c2) * mu + c1) * mu + b
     return min(32767.0, max(-32768.0, value))
 
 
 def farrow_fixed(samples, mu):
     a, b, c, d = samples
     m = min((mu + (1 << 12)) >> 13, (1 << 17) - 1)
-    t = ((d - a) * 43691 + (1 << 16)) >> 17
-    c3 = t + (b - c)
-    c2 = a + c - 2 * b
+    c3 = (56440 * (d - a) + 163814 * (b - c) + (1 << 16)) >> 17
+    c2 = (175610 * a - 331953 * b + 159515 * c + 6291 * d + (1 << 16)) >> 17
     c1 = 2 * (c - b) - c2 - c3
     h2 = c2 + ((c3 * m + (1 << 16)) >> 17)
-    h1 = (h2 * m + c1 * (1 << 17) + (1 << 17)) >> 18
+    h1 = c1 + ((h2 * m + (1 << 16)) >> 17)
     for value in (c3, c2, c1, h2, h1):
-        assert -(1 << 17) <= value < (1 << 17), "farrow intermediate out of range"
-    return saturate16((h1 * m + b * (1 << 17) + (1 << 16)) >> 17)
+        assert -(1 << 18) <= value < (1 << 18), "farrow intermediate out of range"
+    return saturate16(b + ((h1 * m + (1 << 17)) >> 18))
 
 
 class Carrier:
@@ -249,7 +245,7 @@ def main():
             if values[:5] != fields:
                 error("cycle %d: strobe fields expected %s, design %s" % (cycle, fields, values[:5]))
             for rail, window, value in (("i", window_i, values[5]), ("q", window_q, values[6])):
-                ideal = lagrange(window, mu / ONE)
+                ideal = passband_cubic(window, mu / ONE)
                 distance = abs(value - ideal)
                 max_error = max(max_error, distance)
                 if distance > TOLERANCE:
