@@ -97,13 +97,12 @@ int64_t fir(const std::deque<int64_t>& window, const std::vector<int16_t>& coef)
 
 int64_t farrow_sample(int64_t a, int64_t b, int64_t c, int64_t d, int64_t mu) {
   const int64_t m = std::min(floor_shift(mu + (int64_t{1} << 12), 13), (int64_t{1} << 17) - 1);
-  const int64_t t = floor_shift((d - a) * 43691 + (int64_t{1} << 16), 17);
-  const int64_t c3 = t + (b - c);
-  const int64_t c2 = a + c - 2 * b;
+  const int64_t c3 = floor_shift(56440 * (d - a) + 163814 * (b - c) + (int64_t{1} << 16), 17);
+  const int64_t c2 = floor_shift(175610 * a - 331953 * b + 159515 * c + 6291 * d + (int64_t{1} << 16), 17);
   const int64_t c1 = 2 * (c - b) - c2 - c3;
   const int64_t h2 = c2 + floor_shift(c3 * m + (int64_t{1} << 16), 17);
-  const int64_t h1 = floor_shift(h2 * m + c1 * (int64_t{1} << 17) + (int64_t{1} << 17), 18);
-  return sat(floor_shift(h1 * m + b * (int64_t{1} << 17) + (int64_t{1} << 16), 17), kDataWidth);
+  const int64_t h1 = c1 + floor_shift(h2 * m + (int64_t{1} << 16), 17);
+  return sat(b + floor_shift(h1 * m + (int64_t{1} << 17), 18), kDataWidth);
 }
 
 void Model::interp_stage(Token token) {

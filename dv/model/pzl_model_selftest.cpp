@@ -58,7 +58,7 @@ struct Harness {
   }
 };
 
-// farrow against the exact cubic
+// farrow against the designed cubic in real arithmetic
 
 void test_farrow() {
   std::mt19937_64 random(1);
@@ -67,23 +67,61 @@ void test_farrow() {
 
   bool exact_at_zero = true;
   double worst = 0.0;
-  for (int trial = 0; trial < 200000; ++trial) {
+  for (int trial = 0; trial < 400000; ++trial) {
     const int64_t a = value(random), b = value(random), c = value(random), d = value(random);
     if (pzl::farrow_sample(a, b, c, d, 0) != b) exact_at_zero = false;
 
-    const int64_t mu = phase(random);
+    // full-scale corners and the top of the mu range now and then
+    int64_t mu = phase(random);
+    if (trial % 97 == 0) mu = (int64_t{1} << 30) - 1 - (mu & 0xFFF);
     const double x = static_cast<double>(mu) / (1 << 30);
-    // lagrange basis over nodes -1, 0, 1, 2 at x
-    const double la = -x * (x - 1) * (x - 2) / 6.0;
-    const double lb = (x + 1) * (x - 1) * (x - 2) / 2.0;
-    const double lc = -(x + 1) * x * (x - 2) / 2.0;
-    const double ld = (x + 1) * x * (x - 1) / 6.0;
-    double exact = a * la + b * lb + c * lc + d * ld;
+    const double c3 = (56440.0 * (d - a) + 163814.0 * (b - c)) / 262144.0;
+    const double c2 = (175610.0 * a - 331953.0 * b + 159515.0 * c + 6291.0 * d) / 262144.0;
+    const double c1 = (c - b) - c2 - c3;
+    double exact = b + x * (c1 + x * (c2 + x * c3));
     exact = std::min(32767.0, std::max(-32768.0, exact));
     worst = std::max(worst, std::fabs(pzl::farrow_sample(a, b, c, d, mu) - exact));
   }
+  for (int64_t corner = 0; corner < 16; ++corner) {
+    const int64_t a = corner & 1 ? 32767 : -32768, b = corner & 2 ? 32767 : -32768;
+    const int64_t c = corner & 4 ? 32767 : -32768, d = corner & 8 ? 32767 : -32768;
+    for (int64_t step = 0; step <= 64; ++step) {
+      const int64_t mu = std::min(step << 24, (int64_t{1} << 30) - 1);
+      const double x = static_cast<double>(mu) / (1 << 30);
+      const double c3 = (56440.0 * (d - a) + 163814.0 * (b - c)) / 262144.0;
+      const double c2 = (175610.0 * a - 331953.0 * b + 159515.0 * c + 6291.0 * d) / 262144.0;
+      const double c1 = (c - b) - c2 - c3;
+      const double exact = std::min(32767.0, std::max(-32768.0, b + x * (c1 + x * (c2 + x * c3))));
+      worst = std::max(worst, std::fabs(pzl::farrow_sample(a, b, c, d, mu) - exact));
+    }
+  }
+  // vectors from a separate big-integer evaluation of the fixed-point steps
+  const int64_t vectors[8][6] = {{-32768, 32767, -32768, 32767, 1073741823, -32768},
+                                 {32767, -32768, 32767, -32768, 536870912, -1},
+                                 {1000, -2000, 3000, -4000, 123456789, -1450},
+                                 {-5, 7, 11, -13, 987654321, 12},
+                                 {713, 14225, -28967, 28262, 534836507, -10999},
+                                 {-25972, -12210, -17930, 15963, 1007318097, -18270},
+                                 {-450, 17138, -19403, -88, 28162508, 16443},
+                                 {-4361, 20729, 3864, -8903, 836310264, 9320}};
+  bool vectors_ok = true;
+  std::string vector_detail;
+  for (const auto& v : vectors) {
+    const int64_t y = pzl::farrow_sample(v[0], v[1], v[2], v[3], v[4]);
+    if (y != v[5]) {
+      vectors_ok = false;
+      vector_detail += text("mu %.0f gives %.0f, expected %.0f ", v[4], y, v[5]);
+    }
+  }
+  check(vectors_ok, "farrow matches eight fixed-point vectors", vector_detail);
   check(exact_at_zero, "farrow returns x[n-2] at mu = 0");
-  check(worst <= 1.67, "farrow within 1.67 LSB of the exact cubic", text("worst %.3f LSB", worst));
+  check(worst <= 1.78, "farrow within 1.78 LSB of the designed cubic", text("worst %.3f LSB", worst));
+
+  // a constant input is low by 0.0361 mu (1 - mu)
+  const double middle = pzl::farrow_sample(30000, 30000, 30000, 30000, int64_t{1} << 29);
+  const double expected = 30000.0 * (1.0 - 0.0361 * 0.25);
+  check(std::fabs(middle - expected) <= 1.5, "farrow passes a constant as x (1 - 0.0361 mu (1 - mu))",
+        text("%.0f at mu = 0.5, expected %.1f", middle, expected));
 }
 
 // matched filter dc gain of the default sets
