@@ -4,8 +4,8 @@ pzl_interp
 The interpolator resamples each carrier from the matched filter rate to two
 interpolants per symbol. A timing NCO per carrier decides which input
 samples produce an interpolant and at which fractional interval ``mu``, and a
-cubic Lagrange Farrow filter computes the interpolant from the carrier's last
-four matched filter outputs. Interpolants of a carrier alternate between mid
+cubic Farrow filter designed for the matched filter's passband computes the
+interpolant from the carrier's last four matched filter outputs. Interpolants of a carrier alternate between mid
 and on-time. The detector returns one timing correction per on-time
 interpolant, which the interpolator queues and applies at an exact sample
 count.
