@@ -2,7 +2,7 @@ SYN_DIR := build/syn
 SYN_CARRIERS ?= 32
 SYN_UNITS := pzl_ingress pzl_mf pzl_interp pzl_ted pzl_cpr pzl_demap pzl_ctx
 # layout sub-blocks of the units, each synthesized on its own
-SYN_BLOCKS := pzl_mf_rail pzl_ted_lock pzl_cordic pzl_ted_norm_recip pzl_cpr_detect \
+SYN_BLOCKS := pzl_mf_rail pzl_interp_farrow pzl_ted_lock pzl_cordic pzl_ted_norm_recip pzl_cpr_detect \
   pzl_demap_project pzl_demap_maxlog pzl_demap_est pzl_demap_avg pzl_ctx_apb
 SYN_TARGETS := pzl_demod $(SYN_BLOCKS) $(SYN_UNITS)
 SYN_JOBS ?= 2
