@@ -40,6 +40,46 @@ module pzl_interp_farrow (
   localparam signed [PZL_ITP_PRODUCT_W-1:0] HORNER_ROUND = 1 <<< (PZL_ITP_HORNER_SHIFT - 1);
   localparam signed [PZL_ITP_PRODUCT_W-1:0] OUT_ROUND = 1 <<< (PZL_ITP_OUT_SHIFT - 1);
 
+  function digits_match;
+    input [PZL_ITP_TAP_W-1:0] plus;
+    input [PZL_ITP_TAP_W-1:0] minus;
+    input signed [PZL_ITP_TAP_W-1:0] tap;
+    begin
+      digits_match = ({1'b0, plus} - {1'b0, minus}) == {tap[PZL_ITP_TAP_W-1], tap};
+    end
+  endfunction
+
+  // the adds of zero digits fold away, so only the set digits cost an adder row
+  function signed [TAP_PRODUCT_W-1:0] shift_add;
+    input signed [PZL_ITP_DIFF_W-1:0] value;
+    input [PZL_ITP_TAP_W-1:0] plus;
+    input [PZL_ITP_TAP_W-1:0] minus;
+    reg signed [TAP_PRODUCT_W-1:0] value_wide;
+    integer digit;
+    begin
+      value_wide = {{(TAP_PRODUCT_W - PZL_ITP_DIFF_W) {value[PZL_ITP_DIFF_W-1]}}, value};
+      shift_add  = {TAP_PRODUCT_W{1'b0}};
+      for (digit = 0; digit < PZL_ITP_TAP_W; digit = digit + 1) begin
+        if (plus[digit]) shift_add = shift_add + (value_wide <<< digit);
+        if (minus[digit]) shift_add = shift_add - (value_wide <<< digit);
+      end
+    end
+  endfunction
+
+  // tap check
+  generate
+    if (!digits_match(PZL_ITP_C3_DA_PLUS, PZL_ITP_C3_DA_MINUS, PZL_ITP_C3_DA)
+        || !digits_match(PZL_ITP_C3_BC_PLUS, PZL_ITP_C3_BC_MINUS, PZL_ITP_C3_BC)
+        || !digits_match(PZL_ITP_C2_A_PLUS, PZL_ITP_C2_A_MINUS, PZL_ITP_C2_A)
+        || !digits_match(PZL_ITP_C2_B_PLUS, PZL_ITP_C2_B_MINUS, PZL_ITP_C2_B)
+        || !digits_match(PZL_ITP_C2_C_PLUS, PZL_ITP_C2_C_MINUS, PZL_ITP_C2_C)
+        || !digits_match(PZL_ITP_C2_D_PLUS, PZL_ITP_C2_D_MINUS, PZL_ITP_C2_D)) begin : g_invalid_taps
+      $error("signed digits of the Farrow taps do not match the taps");
+      // the missing module stops tools that demote $error to a warning
+      pzl_interp_farrow_signed_digits_must_match_the_taps u_invalid_taps ();
+    end
+  endgenerate
+
   // stage enables
   reg [PZL_ITP_LAT-1:2] strobe_pipe;
 
@@ -94,12 +134,20 @@ module pzl_interp_farrow (
   end
 
   // c3 and c2 from the constant taps
+  wire signed [PZL_ITP_DIFF_W-1:0] sample_a_wide_s2 = {sample_a_s2[PZL_DATA_W-1], sample_a_s2};
+  wire signed [PZL_ITP_DIFF_W-1:0] sample_b_wide_s2 = {sample_b_s2[PZL_DATA_W-1], sample_b_s2};
+  wire signed [PZL_ITP_DIFF_W-1:0] sample_c_wide_s2 = {sample_c_s2[PZL_DATA_W-1], sample_c_s2};
+  wire signed [PZL_ITP_DIFF_W-1:0] sample_d_wide_s2 = {sample_d_s2[PZL_DATA_W-1], sample_d_s2};
+
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [TAP_PRODUCT_W-1:0] c3_product_s2 =
-      diff_da_s2 * PZL_ITP_C3_DA + diff_bc_s2 * PZL_ITP_C3_BC + TAP_ROUND;
+      shift_add(diff_da_s2, PZL_ITP_C3_DA_PLUS, PZL_ITP_C3_DA_MINUS)
+      + shift_add(diff_bc_s2, PZL_ITP_C3_BC_PLUS, PZL_ITP_C3_BC_MINUS) + TAP_ROUND;
   wire signed [TAP_PRODUCT_W-1:0] c2_product_s2 =
-      sample_a_s2 * PZL_ITP_C2_A + sample_b_s2 * PZL_ITP_C2_B + sample_c_s2 * PZL_ITP_C2_C
-      + sample_d_s2 * PZL_ITP_C2_D + TAP_ROUND;
+      shift_add(sample_a_wide_s2, PZL_ITP_C2_A_PLUS, PZL_ITP_C2_A_MINUS)
+      + shift_add(sample_b_wide_s2, PZL_ITP_C2_B_PLUS, PZL_ITP_C2_B_MINUS)
+      + shift_add(sample_c_wide_s2, PZL_ITP_C2_C_PLUS, PZL_ITP_C2_C_MINUS)
+      + shift_add(sample_d_wide_s2, PZL_ITP_C2_D_PLUS, PZL_ITP_C2_D_MINUS) + TAP_ROUND;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg signed [PZL_ITP_COEF_W-1:0] c3_s3;

@@ -29,6 +29,20 @@ localparam signed [PZL_ITP_TAP_W-1:0] PZL_ITP_C2_A  = 20'sd175610;
 localparam signed [PZL_ITP_TAP_W-1:0] PZL_ITP_C2_B  = -20'sd331953;
 localparam signed [PZL_ITP_TAP_W-1:0] PZL_ITP_C2_C  = 20'sd159515;
 localparam signed [PZL_ITP_TAP_W-1:0] PZL_ITP_C2_D  = 20'sd6291;
+
+// the same taps in canonical signed digits, tap = plus - minus
+localparam [PZL_ITP_TAP_W-1:0] PZL_ITP_C3_DA_PLUS  = 20'h10080;
+localparam [PZL_ITP_TAP_W-1:0] PZL_ITP_C3_DA_MINUS = 20'h02408;
+localparam [PZL_ITP_TAP_W-1:0] PZL_ITP_C3_BC_PLUS  = 20'h28008;
+localparam [PZL_ITP_TAP_W-1:0] PZL_ITP_C3_BC_MINUS = 20'h00022;
+localparam [PZL_ITP_TAP_W-1:0] PZL_ITP_C2_A_PLUS   = 20'h40002;
+localparam [PZL_ITP_TAP_W-1:0] PZL_ITP_C2_A_MINUS  = 20'h15208;
+localparam [PZL_ITP_TAP_W-1:0] PZL_ITP_C2_B_PLUS   = 20'h00050;
+localparam [PZL_ITP_TAP_W-1:0] PZL_ITP_C2_B_MINUS  = 20'h51101;
+localparam [PZL_ITP_TAP_W-1:0] PZL_ITP_C2_C_PLUS   = 20'h28020;
+localparam [PZL_ITP_TAP_W-1:0] PZL_ITP_C2_C_MINUS  = 20'h01105;
+localparam [PZL_ITP_TAP_W-1:0] PZL_ITP_C2_D_PLUS   = 20'h02094;
+localparam [PZL_ITP_TAP_W-1:0] PZL_ITP_C2_D_MINUS  = 20'h00801;
 localparam PZL_ITP_HIST       = 3;
 
 // timing
