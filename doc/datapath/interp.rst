@@ -181,7 +181,10 @@ These coefficients minimize the interpolation error over the band of
 roll-off 0.10 at 2.2 samples per symbol, weighted by the raised-cosine
 spectrum. The six integers are ``2^18`` times the coefficients of ``C3`` and
 ``C2``, rounded to the nearest integer, so ``c3``, ``c2`` and ``c1`` hold twice
-``C3``, ``C2`` and ``C1``. Because ``c1`` is derived from the other two, the
+``C3``, ``C2`` and ``C1``. The RTL forms their products as shift-add sums over
+the canonical signed digits of each integer (``PZL_ITP_*_PLUS`` and
+``PZL_ITP_*_MINUS``), which give the same sums, and elaboration stops when the
+digits and the integers disagree. Because ``c1`` is derived from the other two, the
 fixed-point cubic gives exactly ``b`` at ``m`` = 0 and would give exactly
 ``c`` at ``m = 2^17``, whatever the rounding of ``c3`` and ``c2``. The
 coefficients of ``C2`` sum to 0.0361, not 0, so a constant input ``x`` is
