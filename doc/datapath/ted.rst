@@ -84,6 +84,26 @@ Per-carrier state
      - 1
      - 0
      - Timing lock, exported on ``ted_lock[c]``
+   * - ``HREF``
+     - 16
+     - 0
+     - Hop reference, mean ``vp`` of the last complete hop window, unsigned
+   * - ``HSUM``
+     - 24
+     - 0
+     - Sum of ``vp`` over the current hop window, unsigned
+   * - ``HDIF``
+     - 25
+     - 0
+     - Spread difference summed over the current hop window, signed
+   * - ``HPOS``
+     - 8
+     - 0
+     - On-time interpolants in the current hop window, unsigned
+   * - ``HOP``
+     - 3
+     - 0
+     - Corrections of a hop still to be sent, unsigned
    * - ``CONFIG``
      - 62
      - kept
@@ -99,7 +119,7 @@ interpolant is the first symbol and carries ``ted_first``.
 
 Reset sets ``LOCK`` to 0, and ``ctx_direct_apply[c]`` clears ``LOCK`` of
 carrier ``c``, so a carrier that is enabled again does not show the lock of
-its previous run. ``CONFIG``, ``INTEG``, ``SP``, ``SA``, ``AGE`` and ``MID``
+its previous run. ``CONFIG``, ``INTEG``, ``SP``, ``SA``, ``AGE``, the hop state and ``MID``
 have no reset. The first symbol never reads the loop and lock state, and
 ``CONFIG`` is always loaded before a carrier's first token, because a
 carrier is disabled after reset and the commit that enables it is a direct
@@ -352,7 +372,7 @@ the integrator range in Q2.30.
      - 31
      - ``2^-35``
    * - ``corr``
-     - ``sat_32(prop + floor(INTEG / 2^5))``
+     - ``sat_32(prop + floor(INTEG / 2^5) + h * G * 2^19)``
      - 32
      - ``2^-30``
    * - ``INTEG'``
@@ -363,7 +383,8 @@ the integrator range in Q2.30.
 ``kp`` and ``ki`` fit 17 bits because ``G`` is at most 512. With ``G`` = 256
 every value equals the unscaled filter ``prop = floor(u * KP_MANT * 2^(9 -
 KP_SHIFT))``. For ``KI_SHIFT`` up to 6 the product in ``inc`` is exact and the
-half is dropped by the floor. ``corr`` uses the integrator before the update.
+half is dropped by the floor. ``corr`` uses the integrator before the update, and ``h`` is the hop flag of
+the symbol (see Half-symbol hop).
 It is sent as ``ted_corr_value``, and the interpolator adds it to ``STEP`` for every
 interpolant until the next correction, so a positive correction lengthens the
 interpolant period and makes the following interpolants later.
@@ -579,6 +600,91 @@ tens of symbols at ``BLT`` = 1e-3, and lock stays set through these
 excursions, so mu = -1 should be programmed at small roll-off, as for the
 implementation loss.
 
+Half-symbol hop
+~~~~~~~~~~~~~~~
+
+At small roll-off the S-curve of every detector is flat near half a symbol
+of timing error, and a loop that starts there can hang for thousands of
+symbols. While ``LOCK`` is 0 the detector therefore compares how far the
+power of the on-time and of the mid interpolants spreads over windows of
+256 symbols. Near half a symbol off, the mid interpolants lie close to the
+symbol centres and spread less than the on-time ones, and the timing is
+then moved by about half a symbol. The spread is used rather than the mean
+power, because the mean power of mid interpolants at correct timing is only
+about 5% below that of on-time ones at roll-off 0.1.
+
+With ``m`` the mid interpolant held in ``MID`` and ``vp`` from Timing lock,
+every on-time interpolant computes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 70 16
+
+   * - Value
+     - Definition
+     - Width
+   * - ``vm``
+     - ``floor((m_i^2 + m_q^2) / 2^16)``
+     - 16, unsigned
+   * - ``don``
+     - ``min(|vp - HREF|, 65535)``
+     - 16, unsigned
+   * - ``dmid``
+     - ``min(|vm - HREF|, 65535)``
+     - 16, unsigned
+   * - ``sum``
+     - ``HSUM + vp``
+     - 24, unsigned
+   * - ``diff``
+     - ``HDIF + don - dmid``
+     - 25
+   * - ``HPOS'``
+     - ``(HPOS + 1) mod 256``
+     - 8, unsigned
+   * - ``end``
+     - ``HPOS' = 0``
+     - 1
+   * - ``hop``
+     - ``end``, ``LOCK`` = 0, ``HREF >= 8`` and ``diff > HREF * 2^4``
+     - 1
+   * - ``HREF'``
+     - ``floor(sum / 2^8)`` if ``end``, else ``HREF``
+     - 16, unsigned
+   * - ``HSUM'``, ``HDIF'``
+     - 0 and 0 if ``end``, else ``sum`` and ``diff``
+     - 24, 25
+   * - ``HOP'``
+     - 7 if ``hop``, else ``max(HOP - 1, 0)``
+     - 3, unsigned
+   * - ``h``
+     - ``hop`` or ``HOP > 0``
+     - 1
+
+``LOCK`` is the lock of the carrier before this symbol, and 0 on the first
+symbol. Every hop state is at its value on first for the first symbol,
+where ``m`` is also 0. The first window therefore only forms ``HREF``, and
+the first decision falls on symbol 512. ``hop`` asks for the spread
+difference, normalized to the mean power of the window before, to exceed
+1/16. ``HREF >= 8`` keeps a carrier without signal from hopping.
+
+A hop sets ``h`` for the deciding symbol and the seven following ones.
+Each of these eight corrections carries ``G * 2^19``, which is ``STEP / 16``
+to within the rounding of ``G``. A correction stays in use for about two
+interpolant periods, so the eight corrections delay the timing by about
+``15 / 16 * STEP`` input samples, close to half a symbol. The step passes
+through the interpolator like any other correction and is clamped with it
+to ``1.0 <= W < 4.0``. A hop therefore never produces more than one
+interpolant per input sample, and ``mu`` stays in ``[0, 1)``. At ``STEP``
+above 3.76 the clamp shortens the hop. ``INTEG`` does not see ``h``. A
+window that ends while ``HOP`` is still counting can decide again, but the
+decision of the window after a hop sees the new timing, because the hop is
+complete after eight of its 256 symbols.
+
+On the 14.25 dB carrier at 4.0 samples per symbol of ``tgt-carrier-loss``,
+which starts at -0.44 symbol, the normalized difference ``diff / (256 *
+HREF)`` was +0.40 in the second window, and between -0.32 and -0.48 in
+every window at correct timing.
+
 Outputs and timing
 ~~~~~~~~~~~~~~~~~~
 
@@ -645,8 +751,8 @@ slot of the stage before, and no read needs a bypass.
      - s0, mid
      - at least ``N``
    * - ``u_lock_ram``
-     - ``SP``, ``SA``, ``AGE``
-     - 78
+     - ``SP``, ``SA``, ``AGE`` and the hop state
+     - 154
      - s3
      - s7
      - 4 of ``2N - 2``
@@ -672,8 +778,9 @@ slot of the stage before, and no read needs a bypass.
 The spacing column gives the cycles from the read to the write of one token
 against the budget. ``pzl_ted_rmw_checker`` asserts for each array that the
 write of a carrier's word lands before the next read of that word is issued.
-Every array stays below 4,096 bits in both builds (``u_config_ram`` is
-8 x 62 and 32 x 62 bits) and is therefore built as gated flop rows. Stage
+``u_lock_ram`` of the large build (32 x 154 bits) is built from tiles. Every
+other array stays below 4,096 bits in both builds (``u_config_ram`` is 8 x
+62 and 32 x 62 bits) and is therefore built as gated flop rows. Stage
 ``s-1`` is the cycle of ``itp_valid``. ``u_config_ram`` is written there and
 read one cycle earlier, and ``pzl_cfg_load`` never writes the row that is
 read in the same cycle. ``pzl_ted_config_checker`` asserts this, and
