@@ -173,6 +173,8 @@ module pzl_ted (
   );
 
   // lock detector and symbol token
+  wire hop_s10;
+
   pzl_ted_lock #(
       .NUM_CARRIERS(NUM_CARRIERS)
   ) u_lock (
@@ -185,6 +187,8 @@ module pzl_ted (
       .apply_s1        (apply_s1),
       .i_s1            (i_s1),
       .q_s1            (q_s1),
+      .mid_i_s1        (mid_i_s1),
+      .mid_q_s1        (mid_q_s1),
       .lock_on_s1      (lock_on_s1),
       .lock_off_s1     (lock_off_s1),
       .lock_avg_s1     (lock_avg_s1),
@@ -197,8 +201,22 @@ module pzl_ted (
       .ted_i           (ted_i),
       .ted_q           (ted_q),
       .ted_tlock       (ted_tlock),
-      .ted_lock        (ted_lock)
+      .ted_lock        (ted_lock),
+      .hop_s10         (hop_s10)
   );
+
+  // hop flag from the lock stage to the loop filter
+  reg [PZL_TED_HOP_DELAY-1:0] hop_pipe;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hop_pipe <= {PZL_TED_HOP_DELAY{1'b0}};
+    end else begin
+      hop_pipe <= {hop_pipe[PZL_TED_HOP_DELAY-2:0], hop_s10};
+    end
+  end
+
+  wire hop_s24 = hop_pipe[PZL_TED_HOP_DELAY-1];
 
   // mu = 0
   wire cordic_valid_s20;
@@ -445,6 +463,7 @@ module pzl_ted (
       .gains_s24       (gains_s24),
       .tpull_s24       (tpull_s24),
       .ratio_s24       (ratio_s24),
+      .hop_s24         (hop_s24),
       .valid_s25       (valid_s25),
       .start_s25       (start_s25),
       .slot_s25        (slot_s25),

@@ -8,6 +8,8 @@ module pzl_ted_lock (
     apply_s1,
     i_s1,
     q_s1,
+    mid_i_s1,
+    mid_q_s1,
     lock_on_s1,
     lock_off_s1,
     lock_avg_s1,
@@ -20,7 +22,8 @@ module pzl_ted_lock (
     ted_i,
     ted_q,
     ted_tlock,
-    ted_lock
+    ted_lock,
+    hop_s10
 );
 
   parameter NUM_CARRIERS = 32;
@@ -47,6 +50,8 @@ module pzl_ted_lock (
   input wire apply_s1;
   input wire signed [PZL_DATA_W-1:0] i_s1;
   input wire signed [PZL_DATA_W-1:0] q_s1;
+  input wire signed [PZL_DATA_W-1:0] mid_i_s1;
+  input wire signed [PZL_DATA_W-1:0] mid_q_s1;
   input wire [PZL_TED_THR_W-1:0] lock_on_s1;
   input wire [PZL_TED_THR_W-1:0] lock_off_s1;
   input wire [PZL_TED_AVG_W-1:0] lock_avg_s1;
@@ -61,6 +66,7 @@ module pzl_ted_lock (
   output wire signed [PZL_DATA_W-1:0] ted_q;
   output wire ted_tlock;
   output reg [NUM_CARRIERS-1:0] ted_lock;
+  output wire hop_s10;
 
   genvar stage;
 
@@ -114,6 +120,7 @@ module pzl_ted_lock (
   wire [SLOT_W-1:0] slot_s3 = token_data[1][2*PZL_DATA_W+:SLOT_W];
   wire start_s4 = token_data[2][TOKEN_W-1];
   wire [SLOT_W-1:0] slot_s7 = token_data[5][2*PZL_DATA_W+:SLOT_W];
+  wire start_s7 = token_data[5][TOKEN_W-1];
   wire valid_s3 = token_valid[1];
   wire valid_s7 = token_valid[5];
   wire valid_s10 = token_valid[8];
@@ -125,6 +132,8 @@ module pzl_ted_lock (
   // squares
   reg [SQUARE_W-1:0] square_i_s2;
   reg [SQUARE_W-1:0] square_q_s2;
+  reg [SQUARE_W-1:0] mid_square_i_s2;
+  reg [SQUARE_W-1:0] mid_square_q_s2;
   reg [PZL_TED_THR_W-1:0] lock_on_s2;
   reg [PZL_TED_THR_W-1:0] lock_off_s2;
   reg [PZL_TED_AVG_W-1:0] lock_avg_s2;
@@ -132,6 +141,8 @@ module pzl_ted_lock (
   always @(posedge stage_clk[0]) begin
     square_i_s2     <= i_s1 * i_s1;
     square_q_s2     <= q_s1 * q_s1;
+    mid_square_i_s2 <= mid_i_s1 * mid_i_s1;
+    mid_square_q_s2 <= mid_q_s1 * mid_q_s1;
     lock_on_s2      <= lock_on_s1;
     lock_off_s2     <= lock_off_s1;
     lock_avg_s2     <= lock_avg_s1;
@@ -140,15 +151,18 @@ module pzl_ted_lock (
   // power
   /* verilator lint_off UNUSEDSIGNAL */
   wire [PZL_TED_POWER_W-1:0] power_s2 = square_i_s2 + square_q_s2;
+  wire [PZL_TED_POWER_W-1:0] mid_power_s2 = mid_square_i_s2 + mid_square_q_s2;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg [PZL_TED_VP_W-1:0] power_s3;
+  reg [PZL_TED_VP_W-1:0] mid_power_s3;
   reg [PZL_TED_THR_W-1:0] lock_on_s3;
   reg [PZL_TED_THR_W-1:0] lock_off_s3;
   reg [PZL_TED_AVG_W-1:0] lock_avg_s3;
 
   always @(posedge stage_clk[1]) begin
     power_s3     <= power_s2[PZL_TED_POWER_W-1:PZL_TED_POWER_SHIFT];
+    mid_power_s3 <= mid_power_s2[PZL_TED_POWER_W-1:PZL_TED_POWER_SHIFT];
     lock_on_s3   <= lock_on_s2;
     lock_off_s3  <= lock_off_s2;
     lock_avg_s3  <= lock_avg_s2;
@@ -156,12 +170,14 @@ module pzl_ted_lock (
 
   // detector input
   reg [PZL_TED_VP_W-1:0] vp_s4;
+  reg [PZL_TED_VP_W-1:0] vm_s4;
   reg [PZL_TED_THR_W-1:0] lock_on_s4;
   reg [PZL_TED_THR_W-1:0] lock_off_s4;
   reg [PZL_TED_AVG_W-1:0] lock_avg_s4;
 
   always @(posedge stage_clk[2]) begin
     vp_s4       <= power_s3;
+    vm_s4       <= mid_power_s3;
     lock_on_s4  <= lock_on_s3;
     lock_off_s4 <= lock_off_s3;
     lock_avg_s4 <= lock_avg_s3;
@@ -188,8 +204,13 @@ module pzl_ted_lock (
   wire [PZL_TED_SP_W-1:0] sp_s4;
   wire [PZL_TED_SA_W-1:0] sa_s4;
   wire [PZL_TED_AGE_W-1:0] age_s4;
+  wire [PZL_TED_HREF_W-1:0] href_s4;
+  wire [PZL_TED_HSUM_W-1:0] hsum_s4;
+  wire signed [PZL_TED_HDIF_W-1:0] hdif_s4;
+  wire [PZL_TED_HPOS_W-1:0] hpos_s4;
+  wire [PZL_TED_HOP_W-1:0] hop_left_s4;
 
-  assign {sp_s4, sa_s4, age_s4} = word_s4;
+  assign {sp_s4, sa_s4, age_s4, href_s4, hsum_s4, hdif_s4, hpos_s4, hop_left_s4} = word_s4;
 
   // leak terms, the power leak is also the mean power before this symbol
   localparam [MEAN_W-1:0] MEAN_MAX = {MEAN_W{1'b1}};
@@ -268,7 +289,107 @@ module pzl_ted_lock (
     lock_avg_s7 <= lock_avg_s6;
   end
 
-  assign word_write_s7 = {sp_s7, sa_s7, age_s7};
+  // hop windows, spread of on-time and mid power around the last window mean
+  localparam DIST_W = PZL_TED_VP_W + 1;
+  localparam MARGIN_W = PZL_TED_HREF_W + PZL_TED_HOP_MARGIN;
+  localparam [PZL_TED_HOP_W-1:0] HOP_LAST = {PZL_TED_HOP_W{1'b1}};
+  localparam [PZL_TED_HOP_W-1:0] HOP_ONE = 1;
+  localparam [PZL_TED_HPOS_W-1:0] HPOS_ONE = 1;
+  localparam [PZL_TED_HREF_W-1:0] HREF_FLOOR = PZL_TED_HOP_FLOOR;
+
+  reg [PZL_TED_VP_W-1:0] vm_s5;
+  reg [PZL_TED_HREF_W-1:0] href_s5;
+  reg [PZL_TED_HSUM_W-1:0] hsum_s5;
+  reg signed [PZL_TED_HDIF_W-1:0] hdif_s5;
+  reg [PZL_TED_HPOS_W-1:0] hpos_s5;
+  reg [PZL_TED_HOP_W-1:0] hop_left_s5;
+
+  always @(posedge stage_clk[3]) begin
+    vm_s5       <= vm_s4;
+    href_s5     <= href_s4;
+    hsum_s5     <= hsum_s4;
+    hdif_s5     <= hdif_s4;
+    hpos_s5     <= hpos_s4 + HPOS_ONE;
+    hop_left_s5 <= hop_left_s4;
+  end
+
+  wire [DIST_W-1:0] on_above_s5 = {1'b0, vp_s5} - {1'b0, href_s5};
+  wire [DIST_W-1:0] mid_above_s5 = {1'b0, vm_s5} - {1'b0, href_s5};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DIST_W-1:0] on_dist_s5 = on_above_s5[DIST_W-1] ? -on_above_s5 : on_above_s5;
+  wire [DIST_W-1:0] mid_dist_s5 = mid_above_s5[DIST_W-1] ? -mid_above_s5 : mid_above_s5;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [PZL_TED_VP_W-1:0] don_s6;
+  reg [PZL_TED_VP_W-1:0] dmid_s6;
+  reg [PZL_TED_HREF_W-1:0] href_s6;
+  reg [PZL_TED_HSUM_W-1:0] hsum_s6;
+  reg signed [PZL_TED_HDIF_W-1:0] hdif_s6;
+  reg [PZL_TED_HPOS_W-1:0] hpos_s6;
+  reg [PZL_TED_HOP_W-1:0] hop_left_s6;
+
+  always @(posedge stage_clk[4]) begin
+    don_s6      <= on_dist_s5[PZL_TED_VP_W-1:0];
+    dmid_s6     <= mid_dist_s5[PZL_TED_VP_W-1:0];
+    href_s6     <= href_s5;
+    hsum_s6     <= hsum_s5 + {{(PZL_TED_HSUM_W - PZL_TED_VP_W) {1'b0}}, vp_s5};
+    hdif_s6     <= hdif_s5;
+    hpos_s6     <= hpos_s5;
+    hop_left_s6 <= hop_left_s5;
+  end
+
+  wire signed [PZL_TED_HDIF_W-1:0] don_wide_s6 = {{(PZL_TED_HDIF_W - PZL_TED_VP_W) {1'b0}}, don_s6};
+  wire signed [PZL_TED_HDIF_W-1:0] dmid_wide_s6 = {{(PZL_TED_HDIF_W - PZL_TED_VP_W) {1'b0}}, dmid_s6};
+
+  reg [PZL_TED_HREF_W-1:0] href_s7;
+  reg [PZL_TED_HSUM_W-1:0] hsum_s7;
+  reg signed [PZL_TED_HDIF_W-1:0] hdif_s7;
+  reg [PZL_TED_HPOS_W-1:0] hpos_s7;
+  reg [PZL_TED_HOP_W-1:0] hop_left_s7;
+
+  always @(posedge stage_clk[5]) begin
+    href_s7     <= href_s6;
+    hsum_s7     <= hsum_s6;
+    hdif_s7     <= hdif_s6 + don_wide_s6 - dmid_wide_s6;
+    hpos_s7     <= hpos_s6;
+    hop_left_s7 <= hop_left_s6;
+  end
+
+  // hop decision at the window end, only while the carrier is out of lock
+  wire window_end_s7 = hpos_s7 == {PZL_TED_HPOS_W{1'b0}};
+  wire locked_before_s7 = ~start_s7 & ted_lock[slot_s7];
+  wire signed [PZL_TED_HDIF_W-1:0] margin_s7 = $signed({{(PZL_TED_HDIF_W - MARGIN_W) {1'b0}}, href_s7, {PZL_TED_HOP_MARGIN{1'b0}}});
+  wire hop_start_s7 = window_end_s7 & ~locked_before_s7 & (href_s7 >= HREF_FLOOR) & (hdif_s7 > margin_s7);
+  wire hop_busy_s7 = hop_left_s7 != {PZL_TED_HOP_W{1'b0}};
+  wire hop_s7 = hop_start_s7 | hop_busy_s7;
+
+  wire [PZL_TED_HREF_W-1:0] href_next_s7 = window_end_s7 ? hsum_s7[PZL_TED_HSUM_W-1:PZL_TED_HPOS_W] : href_s7;
+  wire [PZL_TED_HSUM_W-1:0] hsum_next_s7 = window_end_s7 ? {PZL_TED_HSUM_W{1'b0}} : hsum_s7;
+  wire [PZL_TED_HDIF_W-1:0] hdif_next_s7 = window_end_s7 ? {PZL_TED_HDIF_W{1'b0}} : hdif_s7;
+  wire [PZL_TED_HOP_W-1:0] hop_left_next_s7 = hop_start_s7 ? HOP_LAST : (hop_busy_s7 ? hop_left_s7 - HOP_ONE : hop_left_s7);
+
+  assign word_write_s7 = {
+    sp_s7, sa_s7, age_s7, href_next_s7, hsum_next_s7, hdif_next_s7, hpos_s7, hop_left_next_s7
+  };
+
+  // hop flag on to the token output stage
+  reg hop_s8;
+  reg hop_s9;
+  reg hop_q_s10;
+
+  always @(posedge stage_clk[6]) begin
+    hop_s8 <= hop_s7;
+  end
+
+  always @(posedge stage_clk[7]) begin
+    hop_s9 <= hop_s8;
+  end
+
+  always @(posedge stage_clk[8]) begin
+    hop_q_s10 <= hop_s9;
+  end
+
+  assign hop_s10 = hop_q_s10;
 
   // thresholds scaled by the power
   localparam [PZL_TED_AGE_W-1:0] AGE_ONE = 1;

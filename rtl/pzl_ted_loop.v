@@ -5,6 +5,7 @@ module pzl_ted_loop (
     gains_s24,
     tpull_s24,
     ratio_s24,
+    hop_s24,
     valid_s25,
     start_s25,
     slot_s25,
@@ -46,6 +47,7 @@ module pzl_ted_loop (
   input wire [GAINS_W-1:0] gains_s24;
   input wire [PZL_TPULL_W-1:0] tpull_s24;
   input wire [PZL_TED_RATIO_W-1:0] ratio_s24;
+  input wire hop_s24;
   input wire valid_s25;
   input wire start_s25;
   input wire [SLOT_W-1:0] slot_s25;
@@ -72,6 +74,7 @@ module pzl_ted_loop (
   reg [PZL_TED_SCALED_GAIN_W-1:0] ki_gain_s25;
   reg [PZL_GAIN_SHIFT_W-1:0] ki_shift_s25;
   reg [PZL_TPULL_W-1:0] tpull_s25;
+  reg [PZL_TED_RATIO_W-1:0] hop_ratio_s25;
 
   wire clk_s25;
 
@@ -88,6 +91,7 @@ module pzl_ted_loop (
     ki_gain_s25  <= ki_scaled_s24[PZL_TED_SCALED_GAIN_W-1:0];
     ki_shift_s25 <= gains_s24[GAIN_KI_SHIFT_LSB+:PZL_GAIN_SHIFT_W];
     tpull_s25    <= tpull_s24;
+    hop_ratio_s25 <= hop_s24 ? ratio_s24 : {PZL_TED_RATIO_W{1'b0}};
   end
 
   // gain products
@@ -108,6 +112,7 @@ module pzl_ted_loop (
   reg [PZL_GAIN_SHIFT_W-1:0] ki_shift_s26;
   reg [PZL_TPULL_W-1:0] tpull_s26;
   reg [PZL_SCNT_W-1:0] target_s26;
+  reg [PZL_TED_RATIO_W-1:0] hop_ratio_s26;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -135,6 +140,7 @@ module pzl_ted_loop (
     ki_shift_s26  <= ki_shift_s25;
     tpull_s26     <= tpull_s25;
     target_s26    <= target_s25;
+    hop_ratio_s26 <= hop_ratio_s25;
   end
 
   // gain shifts, the increment keeps one more bit for rounding
@@ -158,6 +164,7 @@ module pzl_ted_loop (
   reg inc_half_s27;
   reg [PZL_TPULL_W-1:0] tpull_s27;
   reg [PZL_SCNT_W-1:0] target_s27;
+  reg [PZL_TED_RATIO_W-1:0] hop_ratio_s27;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -184,6 +191,7 @@ module pzl_ted_loop (
     inc_half_s27  <= inc_half_s26;
     tpull_s27     <= tpull_s26;
     target_s27    <= target_s26;
+    hop_ratio_s27 <= hop_ratio_s26;
   end
 
   // increment rounding
@@ -202,6 +210,7 @@ module pzl_ted_loop (
   reg signed [PZL_TED_INTEG_W-1:0] limit_s28;
   reg signed [PZL_TED_INTEG_W-1:0] limit_neg_s28;
   reg [PZL_SCNT_W-1:0] target_s28;
+  reg [PZL_TED_RATIO_W-1:0] hop_ratio_s28;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -228,6 +237,7 @@ module pzl_ted_loop (
     limit_s28     <= limit_s27;
     limit_neg_s28 <= -limit_s27;
     target_s28    <= target_s27;
+    hop_ratio_s28 <= hop_ratio_s27;
   end
 
   // integrator, read at s27 and written at s30
@@ -256,8 +266,14 @@ module pzl_ted_loop (
     {(PZL_TED_SUM_W - PZL_TED_INTEG_W) {integ_s28[PZL_TED_INTEG_W-1]}}, integ_s28
   } + {{(PZL_TED_SUM_W - PZL_TED_INC_W) {inc_s28[PZL_TED_INC_W-1]}}, inc_s28};
 
+  // a hop adds G * 2^19, about STEP / 16, to each of its corrections
+  localparam HOP_STEP_W = PZL_TED_RATIO_W + PZL_TED_HOP_SHIFT;
+
+  wire signed [CORR_SUM_W-1:0] hop_step_s28 = {
+    {(CORR_SUM_W - HOP_STEP_W) {1'b0}}, hop_ratio_s28, {PZL_TED_HOP_SHIFT{1'b0}}
+  };
   wire signed [CORR_SUM_W-1:0] corr_sum_s28 = {prop_s28[PZL_TED_CORR_W-1], prop_s28}
-      + {{(CORR_SUM_W - INTEG_Q30_W) {integ_q30_s28[INTEG_Q30_W-1]}}, integ_q30_s28};
+      + {{(CORR_SUM_W - INTEG_Q30_W) {integ_q30_s28[INTEG_Q30_W-1]}}, integ_q30_s28} + hop_step_s28;
   wire corr_high_s28 = ~corr_sum_s28[CORR_SUM_W-1] & corr_sum_s28[CORR_SUM_W-2];
   wire corr_low_s28 = corr_sum_s28[CORR_SUM_W-1] & ~corr_sum_s28[CORR_SUM_W-2];
 

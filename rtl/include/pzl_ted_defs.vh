@@ -72,4 +72,17 @@ localparam PZL_TED_AVG_W       = 4;
 localparam PZL_TED_THR_FRAC    = 8;
 localparam PZL_TED_THR_PROD_W  = PZL_TED_SP_W + PZL_TED_THR_W;
 localparam PZL_TED_THR_LIMIT_W = PZL_TED_THR_PROD_W - PZL_TED_THR_FRAC;
-localparam PZL_TED_LOCK_WORD_W = PZL_TED_SP_W + PZL_TED_SA_W + PZL_TED_AGE_W;
+
+// half-symbol hop, windows of 2^PZL_TED_HPOS_W symbols
+localparam PZL_TED_HREF_W      = PZL_TED_VP_W;
+localparam PZL_TED_HPOS_W      = 8;
+localparam PZL_TED_HSUM_W      = PZL_TED_VP_W + PZL_TED_HPOS_W;
+localparam PZL_TED_HDIF_W      = PZL_TED_VP_W + PZL_TED_HPOS_W + 1;
+localparam PZL_TED_HOP_W       = 3;
+localparam PZL_TED_HOP_MARGIN  = 4;
+localparam PZL_TED_HOP_FLOOR   = 8;
+localparam PZL_TED_HOP_SHIFT   = 19;
+localparam PZL_TED_HOP_DELAY   = 14;
+localparam PZL_TED_HOP_WORD_W  = PZL_TED_HREF_W + PZL_TED_HSUM_W + PZL_TED_HDIF_W + PZL_TED_HPOS_W + PZL_TED_HOP_W;
+
+localparam PZL_TED_LOCK_WORD_W = PZL_TED_SP_W + PZL_TED_SA_W + PZL_TED_AGE_W + PZL_TED_HOP_WORD_W;

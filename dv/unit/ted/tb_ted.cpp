@@ -67,7 +67,7 @@ struct Token {
   int q = 0;
 };
 
-enum DataStyle { kSignal, kUniform, kExtreme, kSmall, kClampEdge, kLogMagnitude, kStyles };
+enum DataStyle { kSignal, kUniform, kExtreme, kSmall, kClampEdge, kLogMagnitude, kHalfOff, kStyles };
 
 struct Stimulus {
   bool running = false;
@@ -96,6 +96,9 @@ struct Coverage {
   long lock_rises = 0;
   long lock_falls = 0;
   long locked_symbols = 0;
+  long hop_starts = 0;
+  long hop_symbols = 0;
+  long hop_windows_locked = 0;
   long mode_symbols[3] = {0, 0, 0};
   long mode_field3 = 0;
   long zero_normalized[3] = {0, 0, 0};
@@ -173,6 +176,18 @@ void random_sample(int style, bool ontime, int& i, int& q) {
     case kSignal: {
       std::normal_distribution<double> noise(0.0, 900.0);
       if (ontime) {
+        i = clamp16(lround((chance(0.5) ? 5793.0 : -5793.0) + noise(rng)));
+        q = clamp16(lround((chance(0.5) ? 5793.0 : -5793.0) + noise(rng)));
+      } else {
+        i = clamp16(lround(noise(rng) * 2.5));
+        q = clamp16(lround(noise(rng) * 2.5));
+      }
+      break;
+    }
+    // timing half a symbol off, the mid interpolants carry the symbols
+    case kHalfOff: {
+      std::normal_distribution<double> noise(0.0, 900.0);
+      if (!ontime) {
         i = clamp16(lround((chance(0.5) ? 5793.0 : -5793.0) + noise(rng)));
         q = clamp16(lround((chance(0.5) ? 5793.0 : -5793.0) + noise(rng)));
       } else {
@@ -337,7 +352,7 @@ int main(int argc, char** argv) {
       stim.first_on_mid = chance(0.15);
       stim.next_ontime = !stim.first_on_mid;
       stim.strobe_rate = std::uniform_real_distribution<double>(0.25, 1.0)(rng);
-      stim.style = chance(0.5) ? kSignal : random_range(0, kStyles - 1);
+      stim.style = chance(0.4) ? kSignal : (chance(0.3) ? kHalfOff : random_range(0, kStyles - 1));
       stim.resume_cycle = cycle + kCarriers;
     } else if (token_drawn) {
       token.valid = true;
@@ -442,6 +457,9 @@ int main(int argc, char** argv) {
         coverage.corr_saturated += symbol.corr_saturated;
         coverage.integ_clipped += symbol.integ_clipped;
         coverage.locked_symbols += symbol.lock;
+        coverage.hop_starts += symbol.hop_start;
+        coverage.hop_symbols += symbol.hop;
+        coverage.hop_windows_locked += symbol.hop_window_locked;
       }
     }
     for (int carrier = 0; carrier < kCarriers; ++carrier) {
@@ -549,6 +567,8 @@ int main(int argc, char** argv) {
          coverage.firsts, coverage.first_on_mid, coverage.applies, coverage.direct_applies);
   printf("saturated u %ld, prop %ld, inc %ld, corr %ld, integrator clipped %ld\n", coverage.u_saturated,
          coverage.prop_saturated, coverage.inc_saturated, coverage.corr_saturated, coverage.integ_clipped);
+  printf("hops %ld, hop symbols %ld, windows ended in lock %ld\n", coverage.hop_starts, coverage.hop_symbols,
+         coverage.hop_windows_locked);
   printf("lock rises %ld, falls %ld, locked symbols %ld\n", coverage.lock_rises, coverage.lock_falls,
          coverage.locked_symbols);
   printf("symbols under mu = 1, 0, -1: %ld %ld %ld, field value 3 applied %ld, mixed neighbours %ld\n",
@@ -566,7 +586,7 @@ int main(int argc, char** argv) {
   const long required[] = {coverage.first_on_mid,   coverage.applies,        coverage.direct_applies,
                            coverage.u_saturated,    coverage.prop_saturated, coverage.inc_saturated,
                            coverage.corr_saturated, coverage.integ_clipped,  coverage.lock_rises,
-                           coverage.lock_falls,
+                           coverage.lock_falls,     coverage.hop_starts,     coverage.hop_windows_locked,
                            coverage.mode_symbols[0], coverage.mode_symbols[1], coverage.mode_symbols[2],
                            coverage.mode_field3, coverage.mixed_neighbours, coverage.mode_changes_by_apply,
                            coverage.mode_changes_by_direct,

@@ -155,6 +155,11 @@ struct Carrier {
   int64_t sa = 0;
   int64_t age = 0;
   bool lock = false;
+  int64_t href = 0;
+  int64_t hsum = 0;
+  int64_t hdif = 0;
+  int64_t hpos = 0;
+  int64_t hop_left = 0;
   bool pending_first = false;
   Gains active;
   int mode = kModePlus1;
@@ -174,6 +179,9 @@ struct Symbol {
   bool inc_saturated;
   bool corr_saturated;
   bool integ_clipped;
+  bool hop_start;
+  bool hop;
+  bool hop_window_locked;
 };
 
 class Model {
@@ -228,6 +236,31 @@ class Model {
     int64_t u_raw = floor_pow2((wide)(d_i * mid_i + d_q * mid_q) + ((wide)1 << (shift - 1)), shift);
     int64_t u = sat(u_raw, 18);
 
+    // half-symbol hop
+    bool lock_before = start ? false : c.lock;
+    int64_t href = start ? 0 : c.href;
+    int64_t hsum = start ? 0 : c.hsum;
+    int64_t hdif = start ? 0 : c.hdif;
+    int64_t hpos = start ? 0 : c.hpos;
+    int64_t hop_left = start ? 0 : c.hop_left;
+    int64_t vp_hop = floor_pow2((int64_t)i * i + (int64_t)q * q, 16);
+    int64_t vm = floor_pow2((int64_t)mid_i * mid_i + (int64_t)mid_q * mid_q, 16);
+    int64_t don = std::min<int64_t>(std::llabs(vp_hop - href), 65535);
+    int64_t dmid = std::min<int64_t>(std::llabs(vm - href), 65535);
+    int64_t window_sum = hsum + vp_hop;
+    int64_t window_diff = hdif + don - dmid;
+    c.hpos = (hpos + 1) % 256;
+    bool window_end = c.hpos == 0;
+    bool hop_start = window_end && !lock_before && href >= 8 && window_diff > href * 16;
+    c.href = window_end ? floor_pow2(window_sum, 8) : href;
+    c.hsum = window_end ? 0 : window_sum;
+    c.hdif = window_end ? 0 : window_diff;
+    c.hop_left = hop_start ? 7 : std::max<int64_t>(hop_left - 1, 0);
+    bool hop = hop_start || hop_left > 0;
+    out.hop_start = hop_start;
+    out.hop = hop;
+    out.hop_window_locked = window_end && lock_before;
+
     // loop filter
     int64_t ap = u * (g.kp_mant * g.ratio);
     int64_t ai = u * (g.ki_mant * g.ratio);
@@ -236,7 +269,7 @@ class Model {
     int64_t inc_raw = floor_pow2(((wide)ai << 31) + ((wide)1 << (24 + g.ki_shift)), 25 + g.ki_shift);
     int64_t inc = sat(inc_raw, 31);
     int64_t integ = start ? 0 : c.integ;
-    int64_t corr_raw = prop + floor_pow2(integ, 5);
+    int64_t corr_raw = prop + floor_pow2(integ, 5) + (hop ? g.ratio << 19 : 0);
     int64_t corr = sat(corr_raw, 32);
     int64_t limit = g.tpull * 32;
     c.integ = clip(integ + inc, -limit, limit);
