@@ -477,7 +477,7 @@ carrier that has passed the unit concerned.
      - shadow
      - see :doc:`datapath`
      - ``[7:0]`` KP_MANT, ``[12:8]`` KP_SHIFT, ``[23:16]`` KI_MANT,
-       ``[28:24]`` KI_SHIFT
+       ``[28:24]`` KI_SHIFT, ``[31]`` HOP_EN
    * - 0x0C
      - ``TPULL``
      - shadow

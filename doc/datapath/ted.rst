@@ -105,7 +105,7 @@ Per-carrier state
      - 0
      - Corrections of a hop still to be sent, unsigned
    * - ``CONFIG``
-     - 62
+     - 63
      - kept
      - Active configuration: ``CFG.MU``, the ``TLOOP`` fields, ``TPULL`` and
        the ratio ``G`` from ``STEP``
@@ -137,7 +137,8 @@ with ``itp_apply`` takes the fields from ``ctx_shadow_cfg``,
 ``ctx_shadow_tloop``, ``ctx_shadow_tpull`` and ``ctx_shadow_step`` instead,
 writes them into its row in the cycle of its ``itp_valid`` and is itself
 processed with the new values. It reports the load with ``ted_applied_valid`` in the cycle after its
-``itp_valid``. Reserved bits of ``TLOOP`` are ignored. The ratio ``G`` is
+``itp_valid``. Reserved bits of ``TLOOP`` (``[15:13]`` and ``[30:29]``) are
+ignored. The ratio ``G`` is
 formed from the shadow ``STEP``, read as a 32-bit unsigned integer, when the
 row is loaded:
 
@@ -478,8 +479,8 @@ measurable jitter in this range, because even the smallest ``inc`` per unit
 of ``u``, at 2.2 samples per symbol, is more than a thousand ``INTEG``
 steps.
 
-The reset value of ``TLOOP`` is ``0x0FC3058F`` (``KP_MANT`` 143, ``KP_SHIFT`` 5,
-``KI_MANT`` 195, ``KI_SHIFT`` 15), which gives ``BLT`` = 1e-3 and ``zeta`` =
+The reset value of ``TLOOP`` is ``0x8FC3058F`` (``KP_MANT`` 143, ``KP_SHIFT`` 5,
+``KI_MANT`` 195, ``KI_SHIFT`` 15, ``HOP_EN`` 1), which gives ``BLT`` = 1e-3 and ``zeta`` =
 0.707 for the reset configuration (mu = 1, roll-off 0.10) at every ratio.
 With QPSK the same value gives a bandwidth about 18% higher under mu = 0 and
 about 5% higher under mu = -1.
@@ -645,7 +646,8 @@ every on-time interpolant computes:
      - ``HPOS' = 0``
      - 1
    * - ``hop``
-     - ``end``, ``LOCK`` = 0, ``HREF >= 8`` and ``diff > HREF * 2^4``
+     - ``end``, ``HOP_EN`` = 1, ``LOCK`` = 0, ``HREF >= 8`` and ``diff >
+       HREF * 2^4``
      - 1
    * - ``HREF'``
      - ``floor(sum / 2^8)`` if ``end``, else ``HREF``
@@ -660,8 +662,11 @@ every on-time interpolant computes:
      - ``hop`` or ``HOP > 0``
      - 1
 
-``LOCK`` is the lock of the carrier before this symbol, and 0 on the first
-symbol. Every hop state is at its value on first for the first symbol,
+``HOP_EN`` is ``TLOOP[31]`` of the active configuration, and its reset value
+is 1. It must be cleared for a measurement with a frozen loop, because a
+carrier held at a large timing offset will hop. With ``HOP_EN`` = 0 the hop
+state is still updated but ``hop`` stays 0. ``LOCK`` is the lock of the
+carrier before this symbol, and 0 on the first symbol. Every hop state is at its value on first for the first symbol,
 where ``m`` is also 0. The first window therefore only forms ``HREF``, and
 the first decision falls on symbol 512. ``hop`` asks for the spread
 difference, normalized to the mean power of the window before, to exceed
@@ -770,7 +775,7 @@ slot of the stage before, and no read needs a bypass.
      - 3 of ``2N - 2``
    * - ``u_config_ram``
      - ``CONFIG``
-     - 62
+     - 63
      - s-2
      - s-1
      - see Configuration
@@ -780,7 +785,7 @@ against the budget. ``pzl_ted_rmw_checker`` asserts for each array that the
 write of a carrier's word lands before the next read of that word is issued.
 ``u_lock_ram`` of the large build (32 x 154 bits) is built from tiles. Every
 other array stays below 4,096 bits in both builds (``u_config_ram`` is 8 x
-62 and 32 x 62 bits) and is therefore built as gated flop rows. Stage
+63 and 32 x 63 bits) and is therefore built as gated flop rows. Stage
 ``s-1`` is the cycle of ``itp_valid``. ``u_config_ram`` is written there and
 read one cycle earlier, and ``pzl_cfg_load`` never writes the row that is
 read in the same cycle. ``pzl_ted_config_checker`` asserts this, and
@@ -816,7 +821,8 @@ The following per-carrier values are flop rows:
 
 The gains, ``TPULL`` and ``G`` (60 bits) are carried from the entry register
 through the normalizer stages to s24, where the loop filter forms ``kp`` and
-``ki`` for its s25 register.
+``ki`` for its s25 register. ``HOP_EN`` is carried with the token to the
+hop decision at s7.
 
 Registers
 ~~~~~~~~~
@@ -829,8 +835,9 @@ Registers
      - Reset
      - Fields
    * - ``TLOOP``
-     - ``0x0FC3058F``
-     - ``KP_MANT``, ``KP_SHIFT``, ``KI_MANT``, ``KI_SHIFT`` as above
+     - ``0x8FC3058F``
+     - ``KP_MANT``, ``KP_SHIFT``, ``KI_MANT``, ``KI_SHIFT`` as above, and
+       ``HOP_EN`` in bit 31
    * - ``TLOCK``
      - ``0x000A807A``
      - ``ON``, ``OFF`` in ``2^-8``, ``AVG`` averaging shift 0 to 15
