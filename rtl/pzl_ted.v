@@ -108,6 +108,7 @@ module pzl_ted (
   wire [PZL_TED_THR_W-1:0] lock_on_s1;
   wire [PZL_TED_THR_W-1:0] lock_off_s1;
   wire [PZL_TED_AVG_W-1:0] lock_avg_s1;
+  wire hop_enable_s1;
   wire [GAINS_W-1:0] gains_s1;
   wire [PZL_TPULL_W-1:0] tpull_s1;
   wire [PZL_TED_RATIO_W-1:0] ratio_s1;
@@ -159,6 +160,7 @@ module pzl_ted (
       .lock_on_s1       (lock_on_s1),
       .lock_off_s1      (lock_off_s1),
       .lock_avg_s1      (lock_avg_s1),
+      .hop_enable_s1    (hop_enable_s1),
       .gains_s1         (gains_s1),
       .tpull_s1         (tpull_s1),
       .ratio_s1         (ratio_s1),
@@ -192,6 +194,7 @@ module pzl_ted (
       .lock_on_s1      (lock_on_s1),
       .lock_off_s1     (lock_off_s1),
       .lock_avg_s1     (lock_avg_s1),
+      .hop_enable_s1   (hop_enable_s1),
       .ted_pre_valid   (ted_pre_valid),
       .ted_pre_slot    (ted_pre_slot),
       .ted_valid       (ted_valid),

@@ -35,6 +35,7 @@ module pzl_ted_entry (
     lock_on_s1,
     lock_off_s1,
     lock_avg_s1,
+    hop_enable_s1,
     gains_s1,
     tpull_s1,
     ratio_s1,
@@ -58,7 +59,7 @@ module pzl_ted_entry (
   localparam SAMPLE_W = 2 * PZL_DATA_W;
   localparam MODE_W = 2;
   localparam GAINS_W = PZL_TED_GAINS_W;
-  localparam CONFIG_W = MODE_W + GAINS_W + PZL_TPULL_W + PZL_TED_RATIO_W;
+  localparam CONFIG_W = MODE_W + 1 + GAINS_W + PZL_TPULL_W + PZL_TED_RATIO_W;
   localparam [REG_W:0] STEP_HALF = 1 << (PZL_TED_RATIO_SHIFT - 1);
   localparam CORR_STEPS = (PZL_TED_CORR_SPAN + NUM_CARRIERS - 1) / NUM_CARRIERS;
   localparam [PZL_SCNT_W-1:0] CORR_OFFSET = CORR_STEPS[PZL_SCNT_W-1:0];
@@ -108,6 +109,7 @@ module pzl_ted_entry (
   output reg [PZL_TED_THR_W-1:0] lock_on_s1;
   output reg [PZL_TED_THR_W-1:0] lock_off_s1;
   output reg [PZL_TED_AVG_W-1:0] lock_avg_s1;
+  output reg hop_enable_s1;
   output reg [GAINS_W-1:0] gains_s1;
   output reg [PZL_TPULL_W-1:0] tpull_s1;
   output reg [PZL_TED_RATIO_W-1:0] ratio_s1;
@@ -155,6 +157,7 @@ module pzl_ted_entry (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CONFIG_W-1:0] shadow_config = {
     shadow_cfg_reg[PZL_CFG_MU_LSB+:MODE_W],
+    shadow_tloop_reg[PZL_TLOOP_HOP_EN_BIT],
     shadow_tloop_reg[PZL_GAIN_KI_SHIFT_LSB+:PZL_GAIN_SHIFT_W],
     shadow_tloop_reg[PZL_GAIN_KI_MANT_LSB+:PZL_GAIN_MANT_W],
     shadow_tloop_reg[PZL_GAIN_KP_SHIFT_LSB+:PZL_GAIN_SHIFT_W],
@@ -187,6 +190,7 @@ module pzl_ted_entry (
   reg apply_s0;
   reg [SLOT_W-1:0] slot_s0;
   reg [MODE_W-1:0] mode_field_s0;
+  reg hop_enable_s0;
   reg [GAINS_W-1:0] gains_s0;
   reg [PZL_TPULL_W-1:0] tpull_s0;
   reg [PZL_TED_RATIO_W-1:0] ratio_s0;
@@ -221,6 +225,7 @@ module pzl_ted_entry (
 
   always @(posedge clk_s0) begin
     mode_field_s0 <= mode_field;
+    hop_enable_s0 <= config_field[CONFIG_W-MODE_W-1];
     gains_s0      <= config_field[PZL_TED_RATIO_W+PZL_TPULL_W+:GAINS_W];
     tpull_s0      <= config_field[PZL_TED_RATIO_W+:PZL_TPULL_W];
     ratio_s0      <= config_field[PZL_TED_RATIO_W-1:0];
@@ -309,6 +314,7 @@ module pzl_ted_entry (
     lock_on_s1   <= ctx_tlock[PZL_LOCK_ON_LSB+:PZL_TED_THR_W];
     lock_off_s1  <= ctx_tlock[PZL_LOCK_OFF_LSB+:PZL_TED_THR_W];
     lock_avg_s1  <= ctx_tlock[PZL_LOCK_AVG_LSB+:PZL_TED_AVG_W];
+    hop_enable_s1 <= hop_enable_s0;
     gains_s1     <= gains_s0;
     tpull_s1     <= tpull_s0;
     ratio_s1     <= ratio_s0;

@@ -13,6 +13,7 @@ module pzl_ted_lock (
     lock_on_s1,
     lock_off_s1,
     lock_avg_s1,
+    hop_enable_s1,
     ted_pre_valid,
     ted_pre_slot,
     ted_valid,
@@ -55,6 +56,7 @@ module pzl_ted_lock (
   input wire [PZL_TED_THR_W-1:0] lock_on_s1;
   input wire [PZL_TED_THR_W-1:0] lock_off_s1;
   input wire [PZL_TED_AVG_W-1:0] lock_avg_s1;
+  input wire hop_enable_s1;
 
   output wire ted_pre_valid;
   output wire [SLOT_W-1:0] ted_pre_slot;
@@ -137,6 +139,7 @@ module pzl_ted_lock (
   reg [PZL_TED_THR_W-1:0] lock_on_s2;
   reg [PZL_TED_THR_W-1:0] lock_off_s2;
   reg [PZL_TED_AVG_W-1:0] lock_avg_s2;
+  reg hop_enable_s2;
 
   always @(posedge stage_clk[0]) begin
     square_i_s2     <= i_s1 * i_s1;
@@ -146,6 +149,7 @@ module pzl_ted_lock (
     lock_on_s2      <= lock_on_s1;
     lock_off_s2     <= lock_off_s1;
     lock_avg_s2     <= lock_avg_s1;
+    hop_enable_s2   <= hop_enable_s1;
   end
 
   // power
@@ -159,6 +163,7 @@ module pzl_ted_lock (
   reg [PZL_TED_THR_W-1:0] lock_on_s3;
   reg [PZL_TED_THR_W-1:0] lock_off_s3;
   reg [PZL_TED_AVG_W-1:0] lock_avg_s3;
+  reg hop_enable_s3;
 
   always @(posedge stage_clk[1]) begin
     power_s3     <= power_s2[PZL_TED_POWER_W-1:PZL_TED_POWER_SHIFT];
@@ -166,6 +171,7 @@ module pzl_ted_lock (
     lock_on_s3   <= lock_on_s2;
     lock_off_s3  <= lock_off_s2;
     lock_avg_s3  <= lock_avg_s2;
+    hop_enable_s3 <= hop_enable_s2;
   end
 
   // detector input
@@ -174,6 +180,7 @@ module pzl_ted_lock (
   reg [PZL_TED_THR_W-1:0] lock_on_s4;
   reg [PZL_TED_THR_W-1:0] lock_off_s4;
   reg [PZL_TED_AVG_W-1:0] lock_avg_s4;
+  reg hop_enable_s4;
 
   always @(posedge stage_clk[2]) begin
     vp_s4       <= power_s3;
@@ -181,6 +188,7 @@ module pzl_ted_lock (
     lock_on_s4  <= lock_on_s3;
     lock_off_s4 <= lock_off_s3;
     lock_avg_s4 <= lock_avg_s3;
+    hop_enable_s4 <= hop_enable_s3;
   end
 
   // accumulators, read at s3 and written at s7
@@ -228,6 +236,7 @@ module pzl_ted_lock (
   reg [PZL_TED_THR_W-1:0] lock_on_s5;
   reg [PZL_TED_THR_W-1:0] lock_off_s5;
   reg [PZL_TED_AVG_W-1:0] lock_avg_s5;
+  reg hop_enable_s5;
 
   always @(posedge stage_clk[3]) begin
     sp_s5       <= sp_s4;
@@ -240,6 +249,7 @@ module pzl_ted_lock (
     lock_on_s5  <= lock_on_s4;
     lock_off_s5 <= lock_off_s4;
     lock_avg_s5 <= lock_avg_s4;
+    hop_enable_s5 <= hop_enable_s4;
   end
 
   // leak and deviation from the mean, both differences formed at once
@@ -260,6 +270,7 @@ module pzl_ted_lock (
   reg [PZL_TED_THR_W-1:0] lock_on_s6;
   reg [PZL_TED_THR_W-1:0] lock_off_s6;
   reg [PZL_TED_AVG_W-1:0] lock_avg_s6;
+  reg hop_enable_s6;
 
   always @(posedge stage_clk[4]) begin
     sp_kept_s6  <= sp_s5 - sp_leak_s5;
@@ -270,6 +281,7 @@ module pzl_ted_lock (
     lock_on_s6  <= lock_on_s5;
     lock_off_s6 <= lock_off_s5;
     lock_avg_s6 <= lock_avg_s5;
+    hop_enable_s6 <= hop_enable_s5;
   end
 
   // new sample
@@ -279,6 +291,7 @@ module pzl_ted_lock (
   reg [PZL_TED_THR_W-1:0] lock_on_s7;
   reg [PZL_TED_THR_W-1:0] lock_off_s7;
   reg [PZL_TED_AVG_W-1:0] lock_avg_s7;
+  reg hop_enable_s7;
 
   always @(posedge stage_clk[5]) begin
     sp_s7       <= sp_kept_s6 + {{(PZL_TED_SP_W - PZL_TED_VP_W) {1'b0}}, vp_s6};
@@ -287,6 +300,7 @@ module pzl_ted_lock (
     lock_on_s7  <= lock_on_s6;
     lock_off_s7 <= lock_off_s6;
     lock_avg_s7 <= lock_avg_s6;
+    hop_enable_s7 <= hop_enable_s6;
   end
 
   // hop windows, spread of on-time and mid power around the last window mean
@@ -359,7 +373,7 @@ module pzl_ted_lock (
   wire window_end_s7 = hpos_s7 == {PZL_TED_HPOS_W{1'b0}};
   wire locked_before_s7 = ~start_s7 & ted_lock[slot_s7];
   wire signed [PZL_TED_HDIF_W-1:0] margin_s7 = $signed({{(PZL_TED_HDIF_W - MARGIN_W) {1'b0}}, href_s7, {PZL_TED_HOP_MARGIN{1'b0}}});
-  wire hop_start_s7 = window_end_s7 & ~locked_before_s7 & (href_s7 >= HREF_FLOOR) & (hdif_s7 > margin_s7);
+  wire hop_start_s7 = window_end_s7 & hop_enable_s7 & ~locked_before_s7 & (href_s7 >= HREF_FLOOR) & (hdif_s7 > margin_s7);
   wire hop_busy_s7 = hop_left_s7 != {PZL_TED_HOP_W{1'b0}};
   wire hop_s7 = hop_start_s7 | hop_busy_s7;
 

@@ -79,6 +79,7 @@ localparam PZL_TED_HPOS_W      = 8;
 localparam PZL_TED_HSUM_W      = PZL_TED_VP_W + PZL_TED_HPOS_W;
 localparam PZL_TED_HDIF_W      = PZL_TED_VP_W + PZL_TED_HPOS_W + 1;
 localparam PZL_TED_HOP_W       = 3;
+localparam PZL_TLOOP_HOP_EN_BIT = 31;
 localparam PZL_TED_HOP_MARGIN  = 4;
 localparam PZL_TED_HOP_FLOOR   = 8;
 localparam PZL_TED_HOP_SHIFT   = 19;

@@ -4,7 +4,7 @@
 localparam [31:0] PZL_AGC_RESET       = 32'h0007_02AC;
 
 // detector
-localparam [31:0] PZL_TLOOP_RESET     = 32'h0FC3_058F;
+localparam [31:0] PZL_TLOOP_RESET     = 32'h8FC3_058F;
 localparam [31:0] PZL_TLOCK_RESET     = 32'h000A_807A;
 localparam [31:0] PZL_RHO_MIN_RESET   = 32'h0000_0400;
 

@@ -24,7 +24,7 @@ const int kAppliedLatency = 1;
 const int kNormLatency = 22;
 const int kCorrSteps = (48 + NUM_CARRIERS - 1) / NUM_CARRIERS;
 const int kDrainCycles = 192;
-const uint32_t kTloopReset = 0x0FC3058F;
+const uint32_t kTloopReset = 0x8FC3058F;
 const uint32_t kTpullReset = 0x00418937;
 const uint32_t kStepReset = 0x80000000;
 const uint32_t kTlockReset = 0x000A807A;
@@ -99,6 +99,7 @@ struct Coverage {
   long hop_starts = 0;
   long hop_symbols = 0;
   long hop_windows_locked = 0;
+  long hop_disabled = 0;
   long mode_symbols[3] = {0, 0, 0};
   long mode_field3 = 0;
   long zero_normalized[3] = {0, 0, 0};
@@ -126,8 +127,9 @@ uint32_t random_tloop() {
   uint32_t kp_shift = random_range(0, 14);
   uint32_t ki_mant = random_range(1, 255);
   uint32_t ki_shift = random_range(4, 31);
-  uint32_t reserved = chance(0.3) ? ((uint32_t)random_bits(32) & 0xE000E000u) : 0;
-  return reserved | (ki_shift << 24) | (ki_mant << 16) | (kp_shift << 8) | kp_mant;
+  uint32_t reserved = chance(0.3) ? ((uint32_t)random_bits(32) & 0x6000E000u) : 0;
+  uint32_t hop_en = chance(0.7) ? 0x80000000u : 0;
+  return hop_en | reserved | (ki_shift << 24) | (ki_mant << 16) | (kp_shift << 8) | kp_mant;
 }
 
 uint32_t random_tpull() {
@@ -460,6 +462,7 @@ int main(int argc, char** argv) {
         coverage.hop_starts += symbol.hop_start;
         coverage.hop_symbols += symbol.hop;
         coverage.hop_windows_locked += symbol.hop_window_locked;
+        coverage.hop_disabled += symbol.hop_disabled;
       }
     }
     for (int carrier = 0; carrier < kCarriers; ++carrier) {
@@ -567,8 +570,8 @@ int main(int argc, char** argv) {
          coverage.firsts, coverage.first_on_mid, coverage.applies, coverage.direct_applies);
   printf("saturated u %ld, prop %ld, inc %ld, corr %ld, integrator clipped %ld\n", coverage.u_saturated,
          coverage.prop_saturated, coverage.inc_saturated, coverage.corr_saturated, coverage.integ_clipped);
-  printf("hops %ld, hop symbols %ld, windows ended in lock %ld\n", coverage.hop_starts, coverage.hop_symbols,
-         coverage.hop_windows_locked);
+  printf("hops %ld, hop symbols %ld, windows ended in lock %ld, hops held by HOP_EN 0 %ld\n", coverage.hop_starts,
+         coverage.hop_symbols, coverage.hop_windows_locked, coverage.hop_disabled);
   printf("lock rises %ld, falls %ld, locked symbols %ld\n", coverage.lock_rises, coverage.lock_falls,
          coverage.locked_symbols);
   printf("symbols under mu = 1, 0, -1: %ld %ld %ld, field value 3 applied %ld, mixed neighbours %ld\n",
@@ -587,6 +590,7 @@ int main(int argc, char** argv) {
                            coverage.u_saturated,    coverage.prop_saturated, coverage.inc_saturated,
                            coverage.corr_saturated, coverage.integ_clipped,  coverage.lock_rises,
                            coverage.lock_falls,     coverage.hop_starts,     coverage.hop_windows_locked,
+                           coverage.hop_disabled,
                            coverage.mode_symbols[0], coverage.mode_symbols[1], coverage.mode_symbols[2],
                            coverage.mode_field3, coverage.mixed_neighbours, coverage.mode_changes_by_apply,
                            coverage.mode_changes_by_direct,

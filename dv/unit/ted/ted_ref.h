@@ -122,12 +122,14 @@ struct Gains {
   int ki_shift = 0;
   int64_t tpull = 0;
   int64_t ratio = 0;
+  bool hop_en = false;
 
   void load(uint32_t tloop, uint32_t tpull_reg, uint32_t step) {
     kp_mant = tloop & 0xff;
     kp_shift = (tloop >> 8) & 0x1f;
     ki_mant = (tloop >> 16) & 0xff;
     ki_shift = (tloop >> 24) & 0x1f;
+    hop_en = (tloop >> 31) & 1;
     tpull = tpull_reg & 0xffffff;
     ratio = ((int64_t)step + (1 << 22)) >> 23;
   }
@@ -182,6 +184,7 @@ struct Symbol {
   bool hop_start;
   bool hop;
   bool hop_window_locked;
+  bool hop_disabled;
 };
 
 class Model {
@@ -251,7 +254,8 @@ class Model {
     int64_t window_diff = hdif + don - dmid;
     c.hpos = (hpos + 1) % 256;
     bool window_end = c.hpos == 0;
-    bool hop_start = window_end && !lock_before && href >= 8 && window_diff > href * 16;
+    bool hop_wanted = window_end && !lock_before && href >= 8 && window_diff > href * 16;
+    bool hop_start = hop_wanted && g.hop_en;
     c.href = window_end ? floor_pow2(window_sum, 8) : href;
     c.hsum = window_end ? 0 : window_sum;
     c.hdif = window_end ? 0 : window_diff;
@@ -260,6 +264,7 @@ class Model {
     out.hop_start = hop_start;
     out.hop = hop;
     out.hop_window_locked = window_end && lock_before;
+    out.hop_disabled = hop_wanted && !g.hop_en;
 
     // loop filter
     int64_t ap = u * (g.kp_mant * g.ratio);
