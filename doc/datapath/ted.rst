@@ -685,10 +685,12 @@ window that ends while ``HOP`` is still counting can decide again, but the
 decision of the window after a hop sees the new timing, because the hop is
 complete after eight of its 256 symbols.
 
-On the 14.25 dB carrier at 4.0 samples per symbol of ``tgt-carrier-loss``,
-which starts at -0.44 symbol, the normalized difference ``diff / (256 *
-HREF)`` was +0.40 in the second window, and between -0.32 and -0.48 in
-every window at correct timing.
+A trace of the hop state in a model written from this section, run on the
+stream of ``tgt-carrier-loss``, gave these values of the normalized
+difference ``diff / (256 * HREF)`` for the 14.25 dB carrier at 4.0 samples
+per symbol, which starts at -0.44 symbol: +0.40 in the second window, and
+between -0.32 and -0.48 in every window at correct timing. The carrier
+hopped at symbol 512 and had timing lock from about symbol 1,500.
 
 Outputs and timing
 ~~~~~~~~~~~~~~~~~~
