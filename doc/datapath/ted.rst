@@ -680,10 +680,9 @@ interpolant periods, so the eight corrections delay the timing by about
 through the interpolator like any other correction and is clamped with it
 to ``1.0 <= W < 4.0``. A hop therefore never produces more than one
 interpolant per input sample, and ``mu`` stays in ``[0, 1)``. At ``STEP``
-above 3.76 the clamp shortens the hop. ``INTEG`` does not see ``h``. A
-window that ends while ``HOP`` is still counting can decide again, but the
-decision of the window after a hop sees the new timing, because the hop is
-complete after eight of its 256 symbols.
+above 3.76 the clamp shortens the hop. ``INTEG`` does not see ``h``. The
+hop is complete eight symbols into the next window, so the next decision
+sees almost only the new timing.
 
 A trace of the hop state in a model written from this section, run on the
 stream of ``tgt-carrier-loss``, gave these values of the normalized
