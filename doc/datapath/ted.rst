@@ -666,11 +666,12 @@ every on-time interpolant computes:
 is 1. It must be cleared for a measurement with a frozen loop, because a
 carrier held at a large timing offset will hop. With ``HOP_EN`` = 0 the hop
 state is still updated but ``hop`` stays 0. ``LOCK`` is the lock of the
-carrier before this symbol, and 0 on the first symbol. Every hop state is at its value on first for the first symbol,
-where ``m`` is also 0. The first window therefore only forms ``HREF``, and
-the first decision falls on symbol 512. ``hop`` asks for the spread
-difference, normalized to the mean power of the window before, to exceed
-1/16. ``HREF >= 8`` keeps a carrier without signal from hopping.
+carrier before this symbol, and 0 on the first symbol. Every hop state is at
+its value on first for the first symbol, where ``m`` is also 0. The first
+window therefore only forms ``HREF``, and the first decision falls on symbol
+512. ``hop`` asks for the spread difference, normalized to the mean power of
+the window before, to exceed 1/16. ``HREF >= 8`` keeps a carrier without
+signal from hopping.
 
 A hop sets ``h`` for the deciding symbol and the seven following ones.
 Each of these eight corrections carries ``G * 2^19``, which is ``STEP / 16``
