@@ -18,12 +18,16 @@ module pzl_cpr_loop (
     metric_s14,
     y_i_s14,
     y_q_s14,
-    fd_s14,
+    w_i_s14,
+    w_q_s14,
+    fd_s7,
     phase_s1,
     metric_s1,
     lock_s1,
     prev_i_s1,
     prev_q_s1,
+    w_i_s1,
+    w_q_s1,
     clock_s13,
     freq_state,
     lock_state,
@@ -62,13 +66,17 @@ module pzl_cpr_loop (
   input wire [PZL_CPR_METRIC_W-1:0] metric_s14;
   input wire [PZL_CPR_ERR_W-1:0] y_i_s14;
   input wire [PZL_CPR_ERR_W-1:0] y_q_s14;
-  input wire [PZL_CPR_FD_W-1:0] fd_s14;
+  input wire [PZL_CPR_FD_W-1:0] w_i_s14;
+  input wire [PZL_CPR_FD_W-1:0] w_q_s14;
+  input wire signed [PZL_CPR_FD_W-1:0] fd_s7;
 
   output reg [PZL_CPR_PHASE_W-1:0] phase_s1;
   output reg signed [PZL_CPR_METRIC_W-1:0] metric_s1;
   output reg lock_s1;
   output reg [PZL_CPR_ERR_W-1:0] prev_i_s1;
   output reg [PZL_CPR_ERR_W-1:0] prev_q_s1;
+  output reg [PZL_CPR_FD_W-1:0] w_i_s1;
+  output reg [PZL_CPR_FD_W-1:0] w_q_s1;
   output reg clock_s13;
   output wire [PZL_CPR_FREQ_W*NUM_CARRIERS-1:0] freq_state;
   output wire [NUM_CARRIERS-1:0] lock_state;
@@ -95,7 +103,6 @@ module pzl_cpr_loop (
   reg        [ PZL_CPR_FREQ_W-1:0] freq_s1;
   reg                              acq_s1;
   reg        [PZL_CPR_COUNT_W-1:0] count_s1;
-  reg signed [   PZL_CPR_FD_W-1:0] fd_s1;
 
   always @(posedge stage_clk[1]) begin
     if (first_s0) begin
@@ -107,7 +114,8 @@ module pzl_cpr_loop (
       count_s1  <= {PZL_CPR_COUNT_W{1'b0}};
       prev_i_s1 <= {PZL_CPR_ERR_W{1'b0}};
       prev_q_s1 <= {PZL_CPR_ERR_W{1'b0}};
-      fd_s1     <= {PZL_CPR_FD_W{1'b0}};
+      w_i_s1    <= {PZL_CPR_FD_W{1'b0}};
+      w_q_s1    <= {PZL_CPR_FD_W{1'b0}};
     end else begin
       phase_s1  <= context_s0[PZL_CPR_CTX_PHASE_LSB+:PZL_CPR_PHASE_W];
       freq_s1   <= context_s0[PZL_CPR_CTX_FREQ_LSB+:PZL_CPR_FREQ_W];
@@ -117,7 +125,8 @@ module pzl_cpr_loop (
       count_s1  <= context_s0[PZL_CPR_CTX_COUNT_LSB+:PZL_CPR_COUNT_W];
       prev_i_s1 <= context_s0[PZL_CPR_CTX_PREV_I_LSB+:PZL_CPR_ERR_W];
       prev_q_s1 <= context_s0[PZL_CPR_CTX_PREV_Q_LSB+:PZL_CPR_ERR_W];
-      fd_s1     <= context_s0[PZL_CPR_CTX_FD_LSB+:PZL_CPR_FD_W];
+      w_i_s1    <= context_s0[PZL_CPR_CTX_W_I_LSB+:PZL_CPR_FD_W];
+      w_q_s1    <= context_s0[PZL_CPR_CTX_W_Q_LSB+:PZL_CPR_FD_W];
     end
   end
 
@@ -145,11 +154,9 @@ module pzl_cpr_loop (
                                                      : cacq_s1[CACQ_LOSS_LSB+:PZL_CPR_INTERVAL_W];
 
   reg [PZL_CPR_COUNT_W-1:0] count_limit_s2;
-  reg [PZL_GAIN_SHIFT_W-1:0] fll_shift_s2;
 
   always @(posedge stage_clk[2]) begin
     count_limit_s2 <= {{(PZL_CPR_COUNT_W - 1) {1'b0}}, 1'b1} << interval_s1;
-    fll_shift_s2   <= cacq_s1[CACQ_SHIFT_LSB+:PZL_GAIN_SHIFT_W];
   end
 
   // carried fields
@@ -171,12 +178,12 @@ module pzl_cpr_loop (
     end
   endgenerate
 
-  wire [PZL_CPR_FREQ_W-1:0] freq_pipe[1:3];
+  wire [PZL_CPR_FREQ_W-1:0] freq_pipe[1:PZL_CPR_FLL_STAGE];
 
   assign freq_pipe[1] = freq_s1;
 
   generate
-    for (stage = 2; stage <= 3; stage = stage + 1) begin : g_freq
+    for (stage = 2; stage <= PZL_CPR_FLL_STAGE; stage = stage + 1) begin : g_freq
       reg [PZL_CPR_FREQ_W-1:0] value;
 
       always @(posedge stage_clk[stage]) begin
@@ -268,33 +275,103 @@ module pzl_cpr_loop (
   endgenerate
 
   // s1: frequency detector gain, only while acquiring without lock
-  wire fll_active_s1 = acq_s1 && !lock_s1;
-  wire [PZL_GAIN_MANT_W-1:0] fll_mant_s1 = fll_active_s1 ? cacq_s1[0+:PZL_GAIN_MANT_W] : {PZL_GAIN_MANT_W{1'b0}};
-  reg signed [PZL_CPR_FLL_TERM_W-1:0] fll_product_s2;
+  wire fll_active_pipe[1:PZL_CPR_FLL_STAGE];
+  wire [PZL_GAIN_MANT_W-1:0] fll_mant_pipe[1:PZL_CPR_FD_STAGE];
+  wire [PZL_GAIN_SHIFT_W-1:0] fll_shift_pipe[1:PZL_CPR_FD_STAGE+1];
 
-  always @(posedge stage_clk[2]) begin
-    fll_product_s2 <= fd_s1 * $signed({1'b0, fll_mant_s1});
-  end
-
-  // s2: frequency term shift
-  wire signed [PZL_CPR_FLL_WIDE_W-1:0] fll_wide_s2 = {fll_product_s2, {PZL_CPR_FLL_OFFSET{1'b0}}};
-  // the term wraps modulo 2^32 like the frequency
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [PZL_CPR_FLL_WIDE_W-1:0] fll_shifted_s2 = fll_wide_s2 >>> fll_shift_s2;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [PZL_CPR_FREQ_W-1:0] fll_term_s3;
-
-  always @(posedge stage_clk[3]) begin
-    fll_term_s3 <= fll_shifted_s2[PZL_CPR_FREQ_W-1:0];
-  end
-
-  // s3: frequency term added
-  wire [PZL_CPR_FREQ_W-1:0] freq_early_pipe[3:PZL_CPR_WRITE_STAGE - 1];
-
-  assign freq_early_pipe[3] = freq_pipe[3] + fll_term_s3;
+  assign fll_active_pipe[1] = acq_s1 && !lock_s1;
+  assign fll_mant_pipe[1] = fll_active_pipe[1] ? cacq_s1[0+:PZL_GAIN_MANT_W] : {PZL_GAIN_MANT_W{1'b0}};
+  assign fll_shift_pipe[1] = cacq_s1[CACQ_SHIFT_LSB+:PZL_GAIN_SHIFT_W];
 
   generate
-    for (stage = 4; stage <= PZL_CPR_WRITE_STAGE - 1; stage = stage + 1) begin : g_freq_early
+    for (stage = 2; stage <= PZL_CPR_FLL_STAGE; stage = stage + 1) begin : g_fll_active
+      reg value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= fll_active_pipe[stage-1];
+      end
+
+      assign fll_active_pipe[stage] = value;
+    end
+
+    for (stage = 2; stage <= PZL_CPR_FD_STAGE; stage = stage + 1) begin : g_fll_mant
+      reg [PZL_GAIN_MANT_W-1:0] value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= fll_mant_pipe[stage-1];
+      end
+
+      assign fll_mant_pipe[stage] = value;
+    end
+
+    for (stage = 2; stage <= PZL_CPR_FD_STAGE + 1; stage = stage + 1) begin : g_fll_shift
+      reg [PZL_GAIN_SHIFT_W-1:0] value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= fll_shift_pipe[stage-1];
+      end
+
+      assign fll_shift_pipe[stage] = value;
+    end
+  endgenerate
+
+  // s7: frequency term product
+  reg signed [PZL_CPR_FLL_TERM_W-1:0] fll_product_s8;
+
+  always @(posedge stage_clk[PZL_CPR_FD_STAGE+1]) begin
+    fll_product_s8 <= fd_s7 * $signed({1'b0, fll_mant_pipe[PZL_CPR_FD_STAGE]});
+  end
+
+  // s8: frequency term shift
+  wire signed [PZL_CPR_FLL_WIDE_W-1:0] fll_wide_s8 = {fll_product_s8, {PZL_CPR_FLL_OFFSET{1'b0}}};
+  reg signed [PZL_CPR_FLL_WIDE_W-1:0] fll_term_s9;
+
+  always @(posedge stage_clk[PZL_CPR_FLL_STAGE]) begin
+    fll_term_s9 <= fll_wide_s8 >>> fll_shift_pipe[PZL_CPR_FD_STAGE+1];
+  end
+
+  // s9: frequency term added at full width
+  localparam SUM_W = PZL_CPR_FLL_WIDE_W + 1;
+
+  wire signed [SUM_W-1:0] freq_wide_s9 = {
+    {(SUM_W - PZL_CPR_FREQ_W) {freq_pipe[PZL_CPR_FLL_STAGE][PZL_CPR_FREQ_W-1]}}, freq_pipe[PZL_CPR_FLL_STAGE]
+  };
+  reg signed [SUM_W-1:0] freq_sum_s10;
+  reg [PZL_CPR_FREQ_W-1:0] freq_kept_s10;
+  reg fll_active_s10;
+
+  always @(posedge stage_clk[PZL_CPR_LIMIT_STAGE]) begin
+    freq_sum_s10   <= freq_wide_s9 + {fll_term_s9[PZL_CPR_FLL_WIDE_W-1], fll_term_s9};
+    freq_kept_s10  <= freq_pipe[PZL_CPR_FLL_STAGE];
+    fll_active_s10 <= fll_active_pipe[PZL_CPR_FLL_STAGE];
+  end
+
+  // s10: frequency limit, in range when the bits above it all equal the sign
+  localparam [PZL_CPR_FREQ_W-1:0] FREQ_MAX = (1 << PZL_CPR_FREQ_LIMIT_SHIFT) - 1;
+  localparam [PZL_CPR_FREQ_W-1:0] FREQ_MIN = -(1 << PZL_CPR_FREQ_LIMIT_SHIFT);
+
+  wire [SUM_W-PZL_CPR_FREQ_LIMIT_SHIFT-1:0] freq_high_s10 = freq_sum_s10[SUM_W-1:PZL_CPR_FREQ_LIMIT_SHIFT];
+  wire freq_in_range_s10 = (&freq_high_s10) || !(|freq_high_s10);
+  reg [PZL_CPR_FREQ_W-1:0] freq_limited_s10;
+
+  always @(*) begin
+    if (!fll_active_s10) begin
+      freq_limited_s10 = freq_kept_s10;
+    end else if (freq_in_range_s10) begin
+      freq_limited_s10 = freq_sum_s10[PZL_CPR_FREQ_W-1:0];
+    end else if (freq_sum_s10[SUM_W-1]) begin
+      freq_limited_s10 = FREQ_MIN;
+    end else begin
+      freq_limited_s10 = FREQ_MAX;
+    end
+  end
+
+  wire [PZL_CPR_FREQ_W-1:0] freq_early_pipe[PZL_CPR_LIMIT_STAGE:PZL_CPR_WRITE_STAGE - 1];
+
+  assign freq_early_pipe[PZL_CPR_LIMIT_STAGE] = freq_limited_s10;
+
+  generate
+    for (stage = PZL_CPR_LIMIT_STAGE + 1; stage <= PZL_CPR_WRITE_STAGE - 1; stage = stage + 1) begin : g_freq_early
       reg [PZL_CPR_FREQ_W-1:0] value;
 
       always @(posedge stage_clk[stage]) begin
@@ -399,7 +476,8 @@ module pzl_cpr_loop (
   wire [PZL_CPR_COUNT_W-1:0] count_next_s14 = count_next_pipe[PZL_CPR_WRITE_STAGE];
 
   assign context_s14 = {
-    fd_s14,
+    w_q_s14,
+    w_i_s14,
     y_q_s14,
     y_i_s14,
     count_next_s14,

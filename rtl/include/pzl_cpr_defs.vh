@@ -23,6 +23,7 @@ localparam PZL_CPR_ABS_W         = PZL_DATA_W + 1;
 localparam PZL_CPR_SECTOR_SHIFT  = 8;
 localparam PZL_CPR_SECTOR_W      = PZL_CPR_ABS_W + PZL_CPR_SECTOR_SHIFT;
 localparam PZL_CPR_SECTOR_34     = 34;
+localparam PZL_CPR_SECTOR_69     = 69;
 localparam PZL_CPR_SECTOR_51     = 51;
 localparam PZL_CPR_SECTOR_106    = 106;
 localparam PZL_CPR_SECTOR_148    = 148;
@@ -33,6 +34,8 @@ localparam PZL_CPR_POINT_ONE     = 16384;
 localparam PZL_CPR_POINT_COS45   = 11585;
 localparam PZL_CPR_POINT_COS15   = 15826;
 localparam PZL_CPR_POINT_SIN15   = 4240;
+localparam PZL_CPR_POINT_COS30   = 14189;
+localparam PZL_CPR_POINT_SIN30   = 8192;
 localparam PZL_CPR_POWER_W       = 2 * PZL_DATA_W;
 localparam PZL_CPR_RING_SUM_W    = 17;
 localparam PZL_CPR_RING_SQUARE_W = 2 * PZL_CPR_RING_SUM_W;
@@ -56,6 +59,15 @@ localparam PZL_CPR_FLL_WIDE_W   = PZL_CPR_FLL_TERM_W + PZL_CPR_FLL_OFFSET;
 localparam PZL_CPR_INNER_SHIFT  = 3;
 localparam PZL_CPR_TRACK_SHIFT  = 2;
 
+// frequency detector fold of the stored differential product
+localparam PZL_CPR_FOLD_ABS_W    = PZL_CPR_FD_W + 1;
+localparam PZL_CPR_FOLD_PROD_W   = PZL_CPR_FOLD_ABS_W + PZL_CPR_POINT_SHIFT + 1;
+localparam PZL_CPR_FOLD_SECTOR_W = PZL_CPR_FOLD_ABS_W + PZL_CPR_SECTOR_SHIFT;
+localparam PZL_CPR_FOLD_DIFF_W   = PZL_CPR_FOLD_PROD_W + 1;
+
+// frequency limit while the detector drives it, 2^27 is 1/32 turn per symbol
+localparam PZL_CPR_FREQ_LIMIT_SHIFT = 27;
+
 // acquisition gain boost, subtracted from the shifts and halved once locked
 localparam PZL_CPR_ACQ_KP_BOOST = 2;
 localparam PZL_CPR_ACQ_KI_BOOST = 4;
@@ -76,11 +88,15 @@ localparam PZL_CPR_CTX_ACQ_BIT    = PZL_CPR_CTX_LOCK_BIT + 1;
 localparam PZL_CPR_CTX_COUNT_LSB  = PZL_CPR_CTX_ACQ_BIT + 1;
 localparam PZL_CPR_CTX_PREV_I_LSB = PZL_CPR_CTX_COUNT_LSB + PZL_CPR_COUNT_W;
 localparam PZL_CPR_CTX_PREV_Q_LSB = PZL_CPR_CTX_PREV_I_LSB + PZL_CPR_ERR_W;
-localparam PZL_CPR_CTX_FD_LSB     = PZL_CPR_CTX_PREV_Q_LSB + PZL_CPR_ERR_W;
-localparam PZL_CPR_CTX_W          = PZL_CPR_CTX_FD_LSB + PZL_CPR_FD_W;
+localparam PZL_CPR_CTX_W_I_LSB    = PZL_CPR_CTX_PREV_Q_LSB + PZL_CPR_ERR_W;
+localparam PZL_CPR_CTX_W_Q_LSB    = PZL_CPR_CTX_W_I_LSB + PZL_CPR_FD_W;
+localparam PZL_CPR_CTX_W          = PZL_CPR_CTX_W_Q_LSB + PZL_CPR_FD_W;
 
 // pipeline: s0 is the input token, context read issued one cycle ahead of it,
 // written at the end of s14, token out in s13, readback rows written in s15
+localparam PZL_CPR_FD_STAGE       = 7;
+localparam PZL_CPR_FLL_STAGE      = PZL_CPR_FD_STAGE + 2;
+localparam PZL_CPR_LIMIT_STAGE    = PZL_CPR_FLL_STAGE + 1;
 localparam PZL_CPR_DECIDE_STAGE   = 9;
 localparam PZL_CPR_LOCK_STAGE     = 11;
 localparam PZL_CPR_ACQ_STAGE      = 11;

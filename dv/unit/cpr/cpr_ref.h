@@ -30,7 +30,8 @@ class CprRef {
     int64_t count = 0;
     int64_t prev_i = 0;
     int64_t prev_q = 0;
-    int64_t fd = 0;
+    int64_t w_i = 0;
+    int64_t w_q = 0;
     uint32_t mod = 1;
     uint32_t cloop = 0;
     uint32_t cacq = 0;
@@ -80,6 +81,28 @@ class CprRef {
     return wrap32(floor_shift(error * mantissa * (int64_t{1} << offset), shift));
   }
 
+  // differential product against the nearest point of the modulation's sector grid
+  static int64_t fold(int mod, int64_t w_i, int64_t w_q) {
+    const int64_t sign_i = w_i < 0 ? -1 : 1;
+    const int64_t sign_q = w_q < 0 ? -1 : 1;
+    const int64_t abs_i = sign_i * w_i;
+    const int64_t abs_q = sign_q * w_q;
+    const int64_t high = std::max(abs_i, abs_q);
+    const int64_t low = std::min(abs_i, abs_q);
+    const bool i_dominant = abs_i >= abs_q;
+    auto sector = [&](int64_t k) { return 256 * low >= k * high; };
+    int64_t c = i_dominant || mod == 0 ? 16384 : 0;
+    int64_t s = i_dominant || mod == 0 ? 0 : 16384;
+    if (mod == 2 && sector(106)) {
+      c = 11585;
+      s = 11585;
+    } else if (mod == 3 && sector(69)) {
+      c = i_dominant ? 14189 : 8192;
+      s = i_dominant ? 8192 : 14189;
+    }
+    return sat(floor_shift(sign_i * sign_q * (abs_q * c - abs_i * s), 14), 18);
+  }
+
   Output process(int slot, int16_t x_i, int16_t x_q, bool first, uint32_t clock_reg) {
     Carrier& state = carriers_[slot];
     const uint32_t fll_mant = state.cacq & 0xFF;
@@ -95,7 +118,8 @@ class CprRef {
       state.count = 0;
       state.prev_i = 0;
       state.prev_q = 0;
-      state.fd = 0;
+      state.w_i = 0;
+      state.w_q = 0;
     }
 
     // derotation
@@ -190,10 +214,16 @@ class CprRef {
     const int64_t y_i = fd_use ? strip_i : 0;
     const int64_t y_q = fd_use ? strip_q : 0;
 
-    // frequency detector, used by the next symbol
-    const int64_t fd_next =
-        sat(floor_shift(y_q * state.prev_i, 16) - floor_shift(y_i * state.prev_q, 16), 18);
-    const uint32_t term_f = (state.acq && !state.lock) ? loop_term(state.fd, fll_mant, fll_shift, 12) : 0;
+    // differential product for the next symbol, detector on the stored one
+    const int64_t w_i_next = sat(floor_shift(y_i * state.prev_i, 16) + floor_shift(y_q * state.prev_q, 16), 18);
+    const int64_t w_q_next = sat(floor_shift(y_q * state.prev_i, 16) - floor_shift(y_i * state.prev_q, 16), 18);
+    const int64_t fd = fold(state.mod, state.w_i, state.w_q);
+    uint32_t freq_start = state.freq;
+    if (state.acq && !state.lock) {
+      const int64_t limit = int64_t{1} << 27;
+      const int64_t sum = static_cast<int32_t>(state.freq) + floor_shift(fd * fll_mant * 4096, fll_shift);
+      freq_start = wrap32(std::min(std::max(sum, -limit), limit - 1));
+    }
 
     // loop filter
     int64_t kp_mant = state.cloop & 0xFF;
@@ -208,7 +238,7 @@ class CprRef {
     }
     uint32_t term_p = loop_term(error, kp_mant, kp_shift, 8);
     uint32_t term_i = loop_term(error, ki_mant, ki_shift, 8);
-    state.freq += term_f + term_i;
+    state.freq = freq_start + term_i;
     state.phase += term_p + state.freq;
 
     // lock
@@ -239,7 +269,8 @@ class CprRef {
 
     state.prev_i = y_i;
     state.prev_q = y_q;
-    state.fd = fd_next;
+    state.w_i = w_i_next;
+    state.w_q = w_q_next;
     out.clock = state.lock && !state.acq;
     return out;
   }

@@ -1,6 +1,7 @@
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
+#include <cstring>
 #include <cstdlib>
 #include <deque>
 #include <random>
@@ -711,8 +712,56 @@ int run_random(uint32_t seed) {
 
 }  // namespace
 
+// 8-PSK at 11 dB from the frequencies of the slip case must hand over within 8,000 symbols, which rests on the
+// folded frequency detector because the boundary crossings leave the plain product almost no slope
+int run_low_snr(uint32_t seed) {
+  Bench bench(seed);
+  const double offsets[kCarriers] = {3.0e-3, -4.0e-3, 5.0e-3, -6.0e-3, 7.0e-3, -8.0e-3, 4.5e-3, -5.5e-3};
+  const int64_t limit = 8000;
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    Signal signal;
+    signal.mod = 2;
+    signal.freq = offsets[slot];
+    signal.phase = 0.3 * slot;
+    signal.noise = noise_for(11.0);
+    bench.set_shadow(slot, 0x05u, kCloopReset, kCacqReset);
+    bench.enable(slot, signal);
+  }
+  bench.direct_apply_all();
+  int64_t handover[kCarriers];
+  for (int slot = 0; slot < kCarriers; ++slot) handover[slot] = -1;
+  while (static_cast<int64_t>(bench.symbols(0)) < limit + 2000) {
+    bench.step(false);
+    for (int slot = 0; slot < kCarriers; ++slot) {
+      if (handover[slot] < 0 && !bench.acquiring_readback(slot) && bench.symbols(slot) > 4) {
+        handover[slot] = static_cast<int64_t>(bench.symbols(slot));
+      }
+    }
+  }
+  bench.drain();
+  int failures = 0;
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    const double estimate = freq_of(bench.freq_readback(slot));
+    const bool pass = handover[slot] >= 0 && handover[slot] <= limit && bench.lock_readback(slot) &&
+                      std::fabs(estimate - offsets[slot]) < 2.0e-4;
+    std::printf("low snr slot %d offset %+.4f: handover at symbol %lld, estimate %+.6f %s\n", slot, offsets[slot],
+                static_cast<long long>(handover[slot]), estimate, pass ? "" : "late");
+    if (!pass) ++failures;
+  }
+  std::printf("low snr: %llu tokens checked against the reference\n", static_cast<unsigned long long>(bench.checked()));
+  return failures;
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+  if (argc > 1 && std::strcmp(argv[1], "low-snr") == 0) {
+    if (run_low_snr(11) != 0) {
+      std::printf("missed check: 8-PSK at 11 dB does not hand over within 8,000 symbols on every carrier\n");
+      return 1;
+    }
+    std::printf("PASS unit-cpr-low-snr\n");
+    return 0;
+  }
   uint64_t acquisition_cycles = 2500000;
   if (argc > 1 && argv[1][0] != '+') acquisition_cycles = std::strtoull(argv[1], nullptr, 0);
   int failures = run_tracking(1);

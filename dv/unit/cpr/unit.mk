@@ -13,9 +13,11 @@ CPR_TEST_SOURCES := \
 
 CPR_TEST_MAIN := dv/unit/cpr/cpr_tb.cpp
 
-.PHONY: unit-cpr
+CPR_TEST_BIN := $(CPR_TEST_DIR)/n$(CPR_TEST_CARRIERS)/tb_cpr
 
-unit-cpr: $(CPR_TEST_SOURCES) $(CPR_TEST_MAIN) dv/unit/cpr/cpr_ref.h rtl/include/pzl_sine_table.vh
+.PHONY: unit-cpr unit-cpr-low-snr
+
+$(CPR_TEST_BIN): $(CPR_TEST_SOURCES) $(CPR_TEST_MAIN) dv/unit/cpr/cpr_ref.h $(wildcard rtl/include/*.vh)
 	@mkdir -p $(CPR_TEST_DIR)
 	$(VERILATOR) --cc --exe --build -j 2 --assert -Wno-fatal \
 	  $(LINT_WAIVERS) +incdir+rtl/include -GNUM_CARRIERS=$(CPR_TEST_CARRIERS) \
@@ -23,4 +25,10 @@ unit-cpr: $(CPR_TEST_SOURCES) $(CPR_TEST_MAIN) dv/unit/cpr/cpr_ref.h rtl/include
 	  $(CPR_TEST_SOURCES) $(CURDIR)/$(CPR_TEST_MAIN) \
 	  --top-module pzl_cpr --Mdir $(CPR_TEST_DIR)/n$(CPR_TEST_CARRIERS) -o tb_cpr \
 	  > $(CPR_TEST_DIR)/build.log 2>&1 || { cat $(CPR_TEST_DIR)/build.log; exit 1; }
-	$(CPR_TEST_DIR)/n$(CPR_TEST_CARRIERS)/tb_cpr
+
+unit-cpr: $(CPR_TEST_BIN)
+	$(CPR_TEST_BIN)
+
+# 8-PSK reacquisition at 11 dB, kept apart from unit-cpr while it misses
+unit-cpr-low-snr: $(CPR_TEST_BIN)
+	$(CPR_TEST_BIN) low-snr
