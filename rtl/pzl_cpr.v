@@ -314,11 +314,8 @@ module pzl_cpr #(
   wire [PZL_CPR_METRIC_W-1:0] metric_s14;
   wire [   PZL_CPR_ERR_W-1:0] y_i_s14;
   wire [   PZL_CPR_ERR_W-1:0] y_q_s14;
-  wire [    PZL_CPR_FD_W-1:0] w_i_s1;
-  wire [    PZL_CPR_FD_W-1:0] w_q_s1;
   wire [    PZL_CPR_FD_W-1:0] w_i_s14;
   wire [    PZL_CPR_FD_W-1:0] w_q_s14;
-  wire [    PZL_CPR_FD_W-1:0] fd_s7;
   wire [          SLOT_W-1:0] slot_s14 = slot_pipe[PZL_CPR_WRITE_STAGE];
   wire                        write_s14 = valid_pipe[PZL_CPR_WRITE_STAGE];
   wire [          SLOT_W-1:0] slot_s15 = slot_pipe[PZL_CPR_READBACK_STAGE];
@@ -333,6 +330,7 @@ module pzl_cpr #(
       .pre_valid (ted_pre_valid),
       .pre_slot  (ted_pre_slot),
       .first_s0  (first_s0),
+      .mod_s1    (mod_s1),
       .gain_s1   (gain_s1),
       .cacq_s1   (cacq_s1),
       .error_s11 (error_s11),
@@ -348,14 +346,11 @@ module pzl_cpr #(
       .y_q_s14   (y_q_s14),
       .w_i_s14   (w_i_s14),
       .w_q_s14   (w_q_s14),
-      .fd_s7     (fd_s7),
       .phase_s1  (phase_s1),
       .metric_s1 (metric_s1),
       .lock_s1   (lock_s1),
       .prev_i_s1 (prev_i_s1),
       .prev_q_s1 (prev_q_s1),
-      .w_i_s1    (w_i_s1),
-      .w_q_s1    (w_q_s1),
       .clock_s13 (clock_s13),
       .freq_state(cpr_freq),
       .lock_state(cpr_lock),
@@ -487,8 +482,6 @@ module pzl_cpr #(
       .lock_s1     (lock_s1),
       .prev_i_s1   (prev_i_s1),
       .prev_q_s1   (prev_q_s1),
-      .w_i_s1      (w_i_s1),
-      .w_q_s1      (w_q_s1),
       .z_i_s6      (z_i_s6),
       .z_q_s6      (z_q_s6),
       .acq_s11     (acq_s11),
@@ -499,8 +492,7 @@ module pzl_cpr #(
       .y_i_s14     (y_i_s14),
       .y_q_s14     (y_q_s14),
       .w_i_s14     (w_i_s14),
-      .w_q_s14     (w_q_s14),
-      .fd_s7       (fd_s7)
+      .w_q_s14     (w_q_s14)
   );
 
   // output token

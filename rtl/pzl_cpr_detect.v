@@ -7,8 +7,6 @@ module pzl_cpr_detect (
     lock_s1,
     prev_i_s1,
     prev_q_s1,
-    w_i_s1,
-    w_q_s1,
     z_i_s6,
     z_q_s6,
     acq_s11,
@@ -19,8 +17,7 @@ module pzl_cpr_detect (
     y_i_s14,
     y_q_s14,
     w_i_s14,
-    w_q_s14,
-    fd_s7
+    w_q_s14
 );
 
   `include "pzl_defs.vh"
@@ -38,8 +35,6 @@ module pzl_cpr_detect (
   localparam [POINT_SEL_W-1:0] POINT_COS45 = 3'd2;
   localparam [POINT_SEL_W-1:0] POINT_COS15 = 3'd3;
   localparam [POINT_SEL_W-1:0] POINT_SIN15 = 3'd4;
-  localparam [POINT_SEL_W-1:0] POINT_COS30 = 3'd5;
-  localparam [POINT_SEL_W-1:0] POINT_SIN30 = 3'd6;
 
   localparam signed [PZL_CPR_METRIC_W-1:0] METRIC_ONE = PZL_CPR_METRIC_ONE;
   localparam signed [PZL_CPR_METRIC_W-1:0] METRIC_MINUS_ONE = -PZL_CPR_METRIC_ONE;
@@ -55,8 +50,6 @@ module pzl_cpr_detect (
   input wire lock_s1;
   input wire [PZL_CPR_ERR_W-1:0] prev_i_s1;
   input wire [PZL_CPR_ERR_W-1:0] prev_q_s1;
-  input wire signed [PZL_CPR_FD_W-1:0] w_i_s1;
-  input wire signed [PZL_CPR_FD_W-1:0] w_q_s1;
   input wire signed [PZL_DATA_W-1:0] z_i_s6;
   input wire signed [PZL_DATA_W-1:0] z_q_s6;
 
@@ -69,7 +62,6 @@ module pzl_cpr_detect (
   output wire [PZL_CPR_ERR_W-1:0] y_q_s14;
   output reg [PZL_CPR_FD_W-1:0] w_i_s14;
   output reg [PZL_CPR_FD_W-1:0] w_q_s14;
-  output reg [PZL_CPR_FD_W-1:0] fd_s7;
 
   genvar stage;
 
@@ -674,142 +666,6 @@ module pzl_cpr_detect (
       w_i_s14 <= saturate_fd(w_i_sum_s13);
       w_q_s14 <= saturate_fd(w_q_sum_s13);
     end
-  end
-
-  // s1: stored differential product, magnitudes and signs
-  localparam [PZL_CPR_FOLD_PROD_W-1:0] FOLD_VALUE_COS45 = PZL_CPR_POINT_COS45;
-  localparam [PZL_CPR_FOLD_PROD_W-1:0] FOLD_VALUE_COS30 = PZL_CPR_POINT_COS30;
-  localparam ONE_SHIFT = PZL_CPR_POINT_SHIFT;
-  localparam HALF_SHIFT = PZL_CPR_POINT_SHIFT - 1;
-
-  wire signed [PZL_CPR_FOLD_ABS_W-1:0] w_i_wide_s1 = {w_i_s1[PZL_CPR_FD_W-1], w_i_s1};
-  wire signed [PZL_CPR_FOLD_ABS_W-1:0] w_q_wide_s1 = {w_q_s1[PZL_CPR_FD_W-1], w_q_s1};
-  reg [PZL_CPR_FOLD_ABS_W-1:0] fold_abs_i_s2;
-  reg [PZL_CPR_FOLD_ABS_W-1:0] fold_abs_q_s2;
-  reg fold_negate_s2;
-
-  always @(posedge stage_clk[2]) begin
-    fold_abs_i_s2  <= w_i_s1[PZL_CPR_FD_W-1] ? -w_i_wide_s1 : w_i_wide_s1;
-    fold_abs_q_s2  <= w_q_s1[PZL_CPR_FD_W-1] ? -w_q_wide_s1 : w_q_wide_s1;
-    fold_negate_s2 <= w_i_s1[PZL_CPR_FD_W-1] ^ w_q_s1[PZL_CPR_FD_W-1];
-  end
-
-  // s2: fold and point products
-  reg [PZL_CPR_FOLD_ABS_W-1:0] fold_high_s3;
-  reg [PZL_CPR_FOLD_ABS_W-1:0] fold_low_s3;
-  reg fold_i_dominant_s3;
-  reg [PZL_CPR_FOLD_ABS_W-1:0] fold_abs_i_s3;
-  reg [PZL_CPR_FOLD_ABS_W-1:0] fold_abs_q_s3;
-  reg [PZL_CPR_FOLD_PROD_W-1:0] fold_i_cos45_s3;
-  reg [PZL_CPR_FOLD_PROD_W-1:0] fold_i_cos30_s3;
-  reg [PZL_CPR_FOLD_PROD_W-1:0] fold_q_cos45_s3;
-  reg [PZL_CPR_FOLD_PROD_W-1:0] fold_q_cos30_s3;
-  reg fold_negate_s3;
-
-  always @(posedge stage_clk[3]) begin
-    fold_high_s3       <= (fold_abs_i_s2 >= fold_abs_q_s2) ? fold_abs_i_s2 : fold_abs_q_s2;
-    fold_low_s3        <= (fold_abs_i_s2 >= fold_abs_q_s2) ? fold_abs_q_s2 : fold_abs_i_s2;
-    fold_i_dominant_s3 <= fold_abs_i_s2 >= fold_abs_q_s2;
-    fold_abs_i_s3      <= fold_abs_i_s2;
-    fold_abs_q_s3      <= fold_abs_q_s2;
-    fold_i_cos45_s3    <= fold_abs_i_s2 * FOLD_VALUE_COS45;
-    fold_i_cos30_s3    <= fold_abs_i_s2 * FOLD_VALUE_COS30;
-    fold_q_cos45_s3    <= fold_abs_q_s2 * FOLD_VALUE_COS45;
-    fold_q_cos30_s3    <= fold_abs_q_s2 * FOLD_VALUE_COS30;
-    fold_negate_s3     <= fold_negate_s2;
-  end
-
-  // s3: sector products
-  reg [PZL_CPR_FOLD_SECTOR_W-1:0] fold_low_scaled_s4;
-  reg [PZL_CPR_FOLD_SECTOR_W-1:0] fold_sector_69_s4;
-  reg [PZL_CPR_FOLD_SECTOR_W-1:0] fold_sector_106_s4;
-  reg fold_i_dominant_s4;
-  reg [PZL_CPR_FOLD_ABS_W-1:0] fold_abs_i_s4;
-  reg [PZL_CPR_FOLD_ABS_W-1:0] fold_abs_q_s4;
-  reg [PZL_CPR_FOLD_PROD_W-1:0] fold_i_cos45_s4;
-  reg [PZL_CPR_FOLD_PROD_W-1:0] fold_i_cos30_s4;
-  reg [PZL_CPR_FOLD_PROD_W-1:0] fold_q_cos45_s4;
-  reg [PZL_CPR_FOLD_PROD_W-1:0] fold_q_cos30_s4;
-  reg fold_negate_s4;
-
-  always @(posedge stage_clk[4]) begin
-    fold_low_scaled_s4 <= {fold_low_s3, {PZL_CPR_SECTOR_SHIFT{1'b0}}};
-    fold_sector_69_s4  <= fold_high_s3 * PZL_CPR_SECTOR_69;
-    fold_sector_106_s4 <= fold_high_s3 * PZL_CPR_SECTOR_106;
-    fold_i_dominant_s4 <= fold_i_dominant_s3;
-    fold_abs_i_s4      <= fold_abs_i_s3;
-    fold_abs_q_s4      <= fold_abs_q_s3;
-    fold_i_cos45_s4    <= fold_i_cos45_s3;
-    fold_i_cos30_s4    <= fold_i_cos30_s3;
-    fold_q_cos45_s4    <= fold_q_cos45_s3;
-    fold_q_cos30_s4    <= fold_q_cos30_s3;
-    fold_negate_s4     <= fold_negate_s3;
-  end
-
-  // s4: grid point of the differential product
-  wire fold_in_69_s4 = fold_low_scaled_s4 >= fold_sector_69_s4;
-  wire fold_in_106_s4 = fold_low_scaled_s4 >= fold_sector_106_s4;
-  reg [POINT_SEL_W-1:0] fold_c_s4;
-  reg [POINT_SEL_W-1:0] fold_s_s4;
-
-  always @(*) begin
-    fold_c_s4 = POINT_ONE;
-    fold_s_s4 = POINT_ZERO;
-    if (mod_pipe[4] == PZL_MOD_8PSK && fold_in_106_s4) begin
-      fold_c_s4 = POINT_COS45;
-      fold_s_s4 = POINT_COS45;
-    end else if (mod_pipe[4] == PZL_MOD_16APSK && fold_in_69_s4) begin
-      fold_c_s4 = fold_i_dominant_s4 ? POINT_COS30 : POINT_SIN30;
-      fold_s_s4 = fold_i_dominant_s4 ? POINT_SIN30 : POINT_COS30;
-    end else if (mod_pipe[4] != PZL_MOD_BPSK && !fold_i_dominant_s4) begin
-      fold_c_s4 = POINT_ZERO;
-      fold_s_s4 = POINT_ONE;
-    end
-  end
-
-  function [PZL_CPR_FOLD_PROD_W-1:0] fold_product;
-    input [POINT_SEL_W-1:0] select;
-    input [PZL_CPR_FOLD_ABS_W-1:0] magnitude;
-    input [PZL_CPR_FOLD_PROD_W-1:0] cos45;
-    input [PZL_CPR_FOLD_PROD_W-1:0] cos30;
-    begin
-      case (select)
-        POINT_ONE:   fold_product = {{(PZL_CPR_FOLD_PROD_W - PZL_CPR_FOLD_ABS_W - ONE_SHIFT) {1'b0}}, magnitude, {ONE_SHIFT{1'b0}}};
-        POINT_COS45: fold_product = cos45;
-        POINT_COS30: fold_product = cos30;
-        POINT_SIN30: fold_product = {{(PZL_CPR_FOLD_PROD_W - PZL_CPR_FOLD_ABS_W - HALF_SHIFT) {1'b0}}, magnitude, {HALF_SHIFT{1'b0}}};
-        default:     fold_product = {PZL_CPR_FOLD_PROD_W{1'b0}};
-      endcase
-    end
-  endfunction
-
-  reg [PZL_CPR_FOLD_PROD_W-1:0] fold_q_by_c_s5;
-  reg [PZL_CPR_FOLD_PROD_W-1:0] fold_i_by_s_s5;
-  reg fold_negate_s5;
-
-  always @(posedge stage_clk[5]) begin
-    fold_q_by_c_s5 <= fold_product(fold_c_s4, fold_abs_q_s4, fold_q_cos45_s4, fold_q_cos30_s4);
-    fold_i_by_s_s5 <= fold_product(fold_s_s4, fold_abs_i_s4, fold_i_cos45_s4, fold_i_cos30_s4);
-    fold_negate_s5 <= fold_negate_s4;
-  end
-
-  // s5: signed difference, operand order by the sign as for y_Q
-  wire [PZL_CPR_FOLD_DIFF_W-1:0] fold_q_by_c_wide_s5 = {1'b0, fold_q_by_c_s5};
-  wire [PZL_CPR_FOLD_DIFF_W-1:0] fold_i_by_s_wide_s5 = {1'b0, fold_i_by_s_s5};
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [PZL_CPR_FOLD_DIFF_W-1:0] fold_diff_s6;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge stage_clk[6]) begin
-    fold_diff_s6 <= fold_negate_s5 ? fold_i_by_s_wide_s5 - fold_q_by_c_wide_s5
-                                   : fold_q_by_c_wide_s5 - fold_i_by_s_wide_s5;
-  end
-
-  // s6: detector output
-  wire signed [PZL_CPR_FD_DIFF_W-1:0] fold_floor_s6 = fold_diff_s6[PZL_CPR_POINT_SHIFT+:PZL_CPR_FD_DIFF_W];
-
-  always @(posedge stage_clk[PZL_CPR_FD_STAGE]) begin
-    fd_s7 <= saturate_fd(fold_floor_s6);
   end
 
   assign lock_s14   = lock_out_pipe[PZL_CPR_WRITE_STAGE];

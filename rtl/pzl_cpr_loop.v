@@ -5,6 +5,7 @@ module pzl_cpr_loop (
     pre_valid,
     pre_slot,
     first_s0,
+    mod_s1,
     gain_s1,
     cacq_s1,
     error_s11,
@@ -20,14 +21,11 @@ module pzl_cpr_loop (
     y_q_s14,
     w_i_s14,
     w_q_s14,
-    fd_s7,
     phase_s1,
     metric_s1,
     lock_s1,
     prev_i_s1,
     prev_q_s1,
-    w_i_s1,
-    w_q_s1,
     clock_s13,
     freq_state,
     lock_state,
@@ -46,6 +44,15 @@ module pzl_cpr_loop (
   localparam CACQ_DWELL_LSB = PZL_GAIN_MANT_W + PZL_GAIN_SHIFT_W;
   localparam CACQ_LOSS_LSB = CACQ_DWELL_LSB + PZL_CPR_INTERVAL_W;
 
+  // grid point selects of the frequency detector
+  localparam MOD_W = 2;
+  localparam POINT_SEL_W = 3;
+  localparam [POINT_SEL_W-1:0] POINT_ZERO = 3'd0;
+  localparam [POINT_SEL_W-1:0] POINT_ONE = 3'd1;
+  localparam [POINT_SEL_W-1:0] POINT_COS45 = 3'd2;
+  localparam [POINT_SEL_W-1:0] POINT_COS30 = 3'd3;
+  localparam [POINT_SEL_W-1:0] POINT_SIN30 = 3'd4;
+
   input wire clk;
   input wire rst_n;
   input wire [PZL_CPR_READBACK_STAGE:1] stage_clk;
@@ -53,6 +60,7 @@ module pzl_cpr_loop (
   input wire pre_valid;
   input wire [SLOT_W-1:0] pre_slot;
   input wire first_s0;
+  input wire [MOD_W-1:0] mod_s1;
   input wire [PZL_CPR_GAIN_W-1:0] gain_s1;
   input wire [PZL_CPR_CACQ_W-1:0] cacq_s1;
   input wire signed [PZL_CPR_ERR_W-1:0] error_s11;
@@ -68,15 +76,12 @@ module pzl_cpr_loop (
   input wire [PZL_CPR_ERR_W-1:0] y_q_s14;
   input wire [PZL_CPR_FD_W-1:0] w_i_s14;
   input wire [PZL_CPR_FD_W-1:0] w_q_s14;
-  input wire signed [PZL_CPR_FD_W-1:0] fd_s7;
 
   output reg [PZL_CPR_PHASE_W-1:0] phase_s1;
   output reg signed [PZL_CPR_METRIC_W-1:0] metric_s1;
   output reg lock_s1;
   output reg [PZL_CPR_ERR_W-1:0] prev_i_s1;
   output reg [PZL_CPR_ERR_W-1:0] prev_q_s1;
-  output reg [PZL_CPR_FD_W-1:0] w_i_s1;
-  output reg [PZL_CPR_FD_W-1:0] w_q_s1;
   output reg clock_s13;
   output wire [PZL_CPR_FREQ_W*NUM_CARRIERS-1:0] freq_state;
   output wire [NUM_CARRIERS-1:0] lock_state;
@@ -103,6 +108,8 @@ module pzl_cpr_loop (
   reg        [ PZL_CPR_FREQ_W-1:0] freq_s1;
   reg                              acq_s1;
   reg        [PZL_CPR_COUNT_W-1:0] count_s1;
+  reg        [   PZL_CPR_FD_W-1:0] w_i_s1;
+  reg        [   PZL_CPR_FD_W-1:0] w_q_s1;
 
   always @(posedge stage_clk[1]) begin
     if (first_s0) begin
@@ -273,6 +280,169 @@ module pzl_cpr_loop (
       assign gain_pipe[stage] = value;
     end
   endgenerate
+
+  // modulation, for the detector grid
+  wire [MOD_W-1:0] mod_pipe[1:PZL_CPR_FOLD_SELECT_STAGE];
+
+  assign mod_pipe[1] = mod_s1;
+
+  generate
+    for (stage = 2; stage <= PZL_CPR_FOLD_SELECT_STAGE; stage = stage + 1) begin : g_mod
+      reg [MOD_W-1:0] value;
+
+      always @(posedge stage_clk[stage]) begin
+        value <= mod_pipe[stage-1];
+      end
+
+      assign mod_pipe[stage] = value;
+    end
+  endgenerate
+
+  // s1: stored differential product, magnitudes and signs
+  localparam [PZL_CPR_FOLD_PROD_W-1:0] FOLD_VALUE_COS45 = PZL_CPR_POINT_COS45;
+  localparam [PZL_CPR_FOLD_PROD_W-1:0] FOLD_VALUE_COS30 = PZL_CPR_POINT_COS30;
+  localparam ONE_SHIFT = PZL_CPR_POINT_SHIFT;
+  localparam HALF_SHIFT = PZL_CPR_POINT_SHIFT - 1;
+
+  wire signed [PZL_CPR_FOLD_ABS_W-1:0] w_i_wide_s1 = {w_i_s1[PZL_CPR_FD_W-1], w_i_s1};
+  wire signed [PZL_CPR_FOLD_ABS_W-1:0] w_q_wide_s1 = {w_q_s1[PZL_CPR_FD_W-1], w_q_s1};
+  reg [PZL_CPR_FOLD_ABS_W-1:0] fold_abs_i_s2;
+  reg [PZL_CPR_FOLD_ABS_W-1:0] fold_abs_q_s2;
+  reg fold_negate_s2;
+
+  always @(posedge stage_clk[2]) begin
+    fold_abs_i_s2  <= w_i_s1[PZL_CPR_FD_W-1] ? -w_i_wide_s1 : w_i_wide_s1;
+    fold_abs_q_s2  <= w_q_s1[PZL_CPR_FD_W-1] ? -w_q_wide_s1 : w_q_wide_s1;
+    fold_negate_s2 <= w_i_s1[PZL_CPR_FD_W-1] ^ w_q_s1[PZL_CPR_FD_W-1];
+  end
+
+  // s2: fold and point products
+  reg [PZL_CPR_FOLD_ABS_W-1:0] fold_high_s3;
+  reg [PZL_CPR_FOLD_ABS_W-1:0] fold_low_s3;
+  reg fold_i_dominant_s3;
+  reg [PZL_CPR_FOLD_ABS_W-1:0] fold_abs_i_s3;
+  reg [PZL_CPR_FOLD_ABS_W-1:0] fold_abs_q_s3;
+  reg [PZL_CPR_FOLD_PROD_W-1:0] fold_i_cos45_s3;
+  reg [PZL_CPR_FOLD_PROD_W-1:0] fold_i_cos30_s3;
+  reg [PZL_CPR_FOLD_PROD_W-1:0] fold_q_cos45_s3;
+  reg [PZL_CPR_FOLD_PROD_W-1:0] fold_q_cos30_s3;
+  reg fold_negate_s3;
+
+  always @(posedge stage_clk[3]) begin
+    fold_high_s3       <= (fold_abs_i_s2 >= fold_abs_q_s2) ? fold_abs_i_s2 : fold_abs_q_s2;
+    fold_low_s3        <= (fold_abs_i_s2 >= fold_abs_q_s2) ? fold_abs_q_s2 : fold_abs_i_s2;
+    fold_i_dominant_s3 <= fold_abs_i_s2 >= fold_abs_q_s2;
+    fold_abs_i_s3      <= fold_abs_i_s2;
+    fold_abs_q_s3      <= fold_abs_q_s2;
+    fold_i_cos45_s3    <= fold_abs_i_s2 * FOLD_VALUE_COS45;
+    fold_i_cos30_s3    <= fold_abs_i_s2 * FOLD_VALUE_COS30;
+    fold_q_cos45_s3    <= fold_abs_q_s2 * FOLD_VALUE_COS45;
+    fold_q_cos30_s3    <= fold_abs_q_s2 * FOLD_VALUE_COS30;
+    fold_negate_s3     <= fold_negate_s2;
+  end
+
+  // s3: sector products
+  reg [PZL_CPR_FOLD_SECTOR_W-1:0] fold_low_scaled_s4;
+  reg [PZL_CPR_FOLD_SECTOR_W-1:0] fold_sector_69_s4;
+  reg [PZL_CPR_FOLD_SECTOR_W-1:0] fold_sector_106_s4;
+  reg fold_i_dominant_s4;
+  reg [PZL_CPR_FOLD_ABS_W-1:0] fold_abs_i_s4;
+  reg [PZL_CPR_FOLD_ABS_W-1:0] fold_abs_q_s4;
+  reg [PZL_CPR_FOLD_PROD_W-1:0] fold_i_cos45_s4;
+  reg [PZL_CPR_FOLD_PROD_W-1:0] fold_i_cos30_s4;
+  reg [PZL_CPR_FOLD_PROD_W-1:0] fold_q_cos45_s4;
+  reg [PZL_CPR_FOLD_PROD_W-1:0] fold_q_cos30_s4;
+  reg fold_negate_s4;
+
+  always @(posedge stage_clk[4]) begin
+    fold_low_scaled_s4 <= {fold_low_s3, {PZL_CPR_SECTOR_SHIFT{1'b0}}};
+    fold_sector_69_s4  <= fold_high_s3 * PZL_CPR_SECTOR_69;
+    fold_sector_106_s4 <= fold_high_s3 * PZL_CPR_SECTOR_106;
+    fold_i_dominant_s4 <= fold_i_dominant_s3;
+    fold_abs_i_s4      <= fold_abs_i_s3;
+    fold_abs_q_s4      <= fold_abs_q_s3;
+    fold_i_cos45_s4    <= fold_i_cos45_s3;
+    fold_i_cos30_s4    <= fold_i_cos30_s3;
+    fold_q_cos45_s4    <= fold_q_cos45_s3;
+    fold_q_cos30_s4    <= fold_q_cos30_s3;
+    fold_negate_s4     <= fold_negate_s3;
+  end
+
+  // s4: grid point of the differential product
+  wire fold_in_69_s4 = fold_low_scaled_s4 >= fold_sector_69_s4;
+  wire fold_in_106_s4 = fold_low_scaled_s4 >= fold_sector_106_s4;
+  reg [POINT_SEL_W-1:0] fold_c_s4;
+  reg [POINT_SEL_W-1:0] fold_s_s4;
+
+  always @(*) begin
+    fold_c_s4 = POINT_ONE;
+    fold_s_s4 = POINT_ZERO;
+    if (mod_pipe[PZL_CPR_FOLD_SELECT_STAGE] == PZL_MOD_8PSK && fold_in_106_s4) begin
+      fold_c_s4 = POINT_COS45;
+      fold_s_s4 = POINT_COS45;
+    end else if (mod_pipe[PZL_CPR_FOLD_SELECT_STAGE] == PZL_MOD_16APSK && fold_in_69_s4) begin
+      fold_c_s4 = fold_i_dominant_s4 ? POINT_COS30 : POINT_SIN30;
+      fold_s_s4 = fold_i_dominant_s4 ? POINT_SIN30 : POINT_COS30;
+    end else if (mod_pipe[PZL_CPR_FOLD_SELECT_STAGE] != PZL_MOD_BPSK && !fold_i_dominant_s4) begin
+      fold_c_s4 = POINT_ZERO;
+      fold_s_s4 = POINT_ONE;
+    end
+  end
+
+  function [PZL_CPR_FOLD_PROD_W-1:0] fold_product;
+    input [POINT_SEL_W-1:0] select;
+    input [PZL_CPR_FOLD_ABS_W-1:0] magnitude;
+    input [PZL_CPR_FOLD_PROD_W-1:0] cos45;
+    input [PZL_CPR_FOLD_PROD_W-1:0] cos30;
+    begin
+      case (select)
+        POINT_ONE:   fold_product = {{(PZL_CPR_FOLD_PROD_W - PZL_CPR_FOLD_ABS_W - ONE_SHIFT) {1'b0}}, magnitude, {ONE_SHIFT{1'b0}}};
+        POINT_COS45: fold_product = cos45;
+        POINT_COS30: fold_product = cos30;
+        POINT_SIN30: fold_product = {{(PZL_CPR_FOLD_PROD_W - PZL_CPR_FOLD_ABS_W - HALF_SHIFT) {1'b0}}, magnitude, {HALF_SHIFT{1'b0}}};
+        default:     fold_product = {PZL_CPR_FOLD_PROD_W{1'b0}};
+      endcase
+    end
+  endfunction
+
+  reg [PZL_CPR_FOLD_PROD_W-1:0] fold_q_by_c_s5;
+  reg [PZL_CPR_FOLD_PROD_W-1:0] fold_i_by_s_s5;
+  reg fold_negate_s5;
+
+  always @(posedge stage_clk[5]) begin
+    fold_q_by_c_s5 <= fold_product(fold_c_s4, fold_abs_q_s4, fold_q_cos45_s4, fold_q_cos30_s4);
+    fold_i_by_s_s5 <= fold_product(fold_s_s4, fold_abs_i_s4, fold_i_cos45_s4, fold_i_cos30_s4);
+    fold_negate_s5 <= fold_negate_s4;
+  end
+
+  // s5: signed difference, operand order by the sign as for y_Q
+  wire [PZL_CPR_FOLD_DIFF_W-1:0] fold_q_by_c_wide_s5 = {1'b0, fold_q_by_c_s5};
+  wire [PZL_CPR_FOLD_DIFF_W-1:0] fold_i_by_s_wide_s5 = {1'b0, fold_i_by_s_s5};
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [PZL_CPR_FOLD_DIFF_W-1:0] fold_diff_s6;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge stage_clk[6]) begin
+    fold_diff_s6 <= fold_negate_s5 ? fold_i_by_s_wide_s5 - fold_q_by_c_wide_s5
+                                   : fold_q_by_c_wide_s5 - fold_i_by_s_wide_s5;
+  end
+
+  // s6: detector output
+  localparam signed [PZL_CPR_FD_DIFF_W-1:0] FD_MAX = (1 <<< (PZL_CPR_FD_W - 1)) - 1;
+  localparam signed [PZL_CPR_FD_DIFF_W-1:0] FD_MIN = -(1 <<< (PZL_CPR_FD_W - 1));
+
+  wire signed [PZL_CPR_FD_DIFF_W-1:0] fold_floor_s6 = fold_diff_s6[PZL_CPR_POINT_SHIFT+:PZL_CPR_FD_DIFF_W];
+  reg signed [PZL_CPR_FD_W-1:0] fd_s7;
+
+  always @(posedge stage_clk[PZL_CPR_FD_STAGE]) begin
+    if (fold_floor_s6 > FD_MAX) begin
+      fd_s7 <= FD_MAX[PZL_CPR_FD_W-1:0];
+    end else if (fold_floor_s6 < FD_MIN) begin
+      fd_s7 <= FD_MIN[PZL_CPR_FD_W-1:0];
+    end else begin
+      fd_s7 <= fold_floor_s6[PZL_CPR_FD_W-1:0];
+    end
+  end
 
   // s1: frequency detector gain, only while acquiring without lock
   wire fll_active_pipe[1:PZL_CPR_FLL_STAGE];

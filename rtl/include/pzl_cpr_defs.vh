@@ -94,6 +94,7 @@ localparam PZL_CPR_CTX_W          = PZL_CPR_CTX_W_Q_LSB + PZL_CPR_FD_W;
 
 // pipeline: s0 is the input token, context read issued one cycle ahead of it,
 // written at the end of s14, token out in s13, readback rows written in s15
+localparam PZL_CPR_FOLD_SELECT_STAGE = 4;
 localparam PZL_CPR_FD_STAGE       = 7;
 localparam PZL_CPR_FLL_STAGE      = PZL_CPR_FD_STAGE + 2;
 localparam PZL_CPR_LIMIT_STAGE    = PZL_CPR_FLL_STAGE + 1;
