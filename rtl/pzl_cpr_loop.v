@@ -303,6 +303,8 @@ module pzl_cpr_loop (
   localparam [PZL_CPR_FOLD_PROD_W-1:0] FOLD_VALUE_COS30 = PZL_CPR_POINT_COS30;
   localparam ONE_SHIFT = PZL_CPR_POINT_SHIFT;
   localparam HALF_SHIFT = PZL_CPR_POINT_SHIFT - 1;
+  localparam ONE_PAD = PZL_CPR_FOLD_PROD_W - PZL_CPR_FOLD_ABS_W - ONE_SHIFT;
+  localparam HALF_PAD = PZL_CPR_FOLD_PROD_W - PZL_CPR_FOLD_ABS_W - HALF_SHIFT;
 
   wire signed [PZL_CPR_FOLD_ABS_W-1:0] w_i_wide_s1 = {w_i_s1[PZL_CPR_FD_W-1], w_i_s1};
   wire signed [PZL_CPR_FOLD_ABS_W-1:0] w_q_wide_s1 = {w_q_s1[PZL_CPR_FD_W-1], w_q_s1};
@@ -396,10 +398,10 @@ module pzl_cpr_loop (
     input [PZL_CPR_FOLD_PROD_W-1:0] cos30;
     begin
       case (select)
-        POINT_ONE:   fold_product = {{(PZL_CPR_FOLD_PROD_W - PZL_CPR_FOLD_ABS_W - ONE_SHIFT) {1'b0}}, magnitude, {ONE_SHIFT{1'b0}}};
+        POINT_ONE:   fold_product = {{ONE_PAD{1'b0}}, magnitude, {ONE_SHIFT{1'b0}}};
         POINT_COS45: fold_product = cos45;
         POINT_COS30: fold_product = cos30;
-        POINT_SIN30: fold_product = {{(PZL_CPR_FOLD_PROD_W - PZL_CPR_FOLD_ABS_W - HALF_SHIFT) {1'b0}}, magnitude, {HALF_SHIFT{1'b0}}};
+        POINT_SIN30: fold_product = {{HALF_PAD{1'b0}}, magnitude, {HALF_SHIFT{1'b0}}};
         default:     fold_product = {PZL_CPR_FOLD_PROD_W{1'b0}};
       endcase
     end
