@@ -669,6 +669,57 @@ int run_signal_loss(uint32_t seed) {
   return failures;
 }
 
+// locked 8-PSK carriers whose frequency steps must drop lock within 2 L symbols, where L is the number
+// of decay steps of the metric from 1 to below OFF at the reset CLOCK value
+int run_slip_fall(uint32_t seed) {
+  Bench bench(seed);
+  const uint32_t clock_reg = 0x00083050;
+  const int average = (clock_reg >> 16) & 0xF;
+  int64_t metric = 65536;
+  uint64_t steps = 0;
+  while (metric >= 256 * static_cast<int64_t>((clock_reg >> 8) & 0xFF)) {
+    metric -= metric >> average;
+    ++steps;
+  }
+  const uint64_t bound = 2 * steps;
+  const double jumps[kCarriers] = {3.0e-3, -4.0e-3, 5.0e-3, -6.0e-3, 7.0e-3, -8.0e-3, 4.5e-3, -5.5e-3};
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    Signal signal;
+    signal.mod = 2;
+    signal.freq = (slot % 2 ? 1.0 : -1.0) * 5.0e-4;
+    signal.noise = noise_for(slot < 4 ? 11.0 : 16.0);
+    bench.set_shadow(slot, 0x05u, kCloopReset, kCacqReset);
+    bench.enable(slot, signal);
+  }
+  bench.direct_apply_all();
+  for (int cycle = 0; cycle < 300000; ++cycle) bench.step(false);
+  uint64_t step_at[kCarriers];
+  int64_t dropped_after[kCarriers];
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    bench.signal(slot).freq += jumps[slot];
+    bench.signal(slot).phase += 0.4;
+    step_at[slot] = bench.symbols(slot);
+    dropped_after[slot] = bench.lock_readback(slot) ? -1 : 0;
+  }
+  for (int cycle = 0; cycle < 2 * kSpacing * static_cast<int>(bound); ++cycle) {
+    bench.step(false);
+    for (int slot = 0; slot < kCarriers; ++slot) {
+      if (dropped_after[slot] < 0 && !bench.lock_readback(slot)) {
+        dropped_after[slot] = static_cast<int64_t>(bench.symbols(slot) - step_at[slot]);
+      }
+    }
+  }
+  int failures = 0;
+  for (int slot = 0; slot < kCarriers; ++slot) {
+    const bool pass = dropped_after[slot] > 0 && static_cast<uint64_t>(dropped_after[slot]) <= bound + 1;
+    std::printf("slip fall slot %d step %+.4f: lock fell %lld symbols after the step, bound %llu %s\n", slot,
+                jumps[slot], static_cast<long long>(dropped_after[slot]), static_cast<unsigned long long>(bound),
+                pass ? "" : "FAIL");
+    if (!pass) ++failures;
+  }
+  return failures;
+}
+
 // radii outside the range of the ring ratio unit with strong 16-APSK inputs, so that the weighted
 // inner ring error saturates, checked against the reference only
 int run_large_radii(uint32_t seed) {
@@ -772,6 +823,7 @@ int main(int argc, char** argv) {
   failures += run_slip_back(8);
   failures += run_signal_loss(9);
   failures += run_large_radii(10);
+  failures += run_slip_fall(12);
   failures += run_random(2);
   failures += run_random(3);
   if (failures != 0) {
