@@ -314,7 +314,8 @@ module pzl_cpr #(
   wire [PZL_CPR_METRIC_W-1:0] metric_s14;
   wire [   PZL_CPR_ERR_W-1:0] y_i_s14;
   wire [   PZL_CPR_ERR_W-1:0] y_q_s14;
-  wire [    PZL_CPR_FD_W-1:0] fd_s14;
+  wire [    PZL_CPR_FD_W-1:0] w_i_s14;
+  wire [    PZL_CPR_FD_W-1:0] w_q_s14;
   wire [          SLOT_W-1:0] slot_s14 = slot_pipe[PZL_CPR_WRITE_STAGE];
   wire                        write_s14 = valid_pipe[PZL_CPR_WRITE_STAGE];
   wire [          SLOT_W-1:0] slot_s15 = slot_pipe[PZL_CPR_READBACK_STAGE];
@@ -329,6 +330,7 @@ module pzl_cpr #(
       .pre_valid (ted_pre_valid),
       .pre_slot  (ted_pre_slot),
       .first_s0  (first_s0),
+      .mod_s1    (mod_s1),
       .gain_s1   (gain_s1),
       .cacq_s1   (cacq_s1),
       .error_s11 (error_s11),
@@ -342,7 +344,8 @@ module pzl_cpr #(
       .metric_s14(metric_s14),
       .y_i_s14   (y_i_s14),
       .y_q_s14   (y_q_s14),
-      .fd_s14    (fd_s14),
+      .w_i_s14   (w_i_s14),
+      .w_q_s14   (w_q_s14),
       .phase_s1  (phase_s1),
       .metric_s1 (metric_s1),
       .lock_s1   (lock_s1),
@@ -488,7 +491,8 @@ module pzl_cpr #(
       .metric_s14  (metric_s14),
       .y_i_s14     (y_i_s14),
       .y_q_s14     (y_q_s14),
-      .fd_s14      (fd_s14)
+      .w_i_s14     (w_i_s14),
+      .w_q_s14     (w_q_s14)
   );
 
   // output token

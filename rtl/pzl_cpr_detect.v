@@ -16,7 +16,8 @@ module pzl_cpr_detect (
     metric_s14,
     y_i_s14,
     y_q_s14,
-    fd_s14
+    w_i_s14,
+    w_q_s14
 );
 
   `include "pzl_defs.vh"
@@ -59,7 +60,8 @@ module pzl_cpr_detect (
   output wire signed [PZL_CPR_METRIC_W-1:0] metric_s14;
   output wire [PZL_CPR_ERR_W-1:0] y_i_s14;
   output wire [PZL_CPR_ERR_W-1:0] y_q_s14;
-  output reg [PZL_CPR_FD_W-1:0] fd_s14;
+  output reg [PZL_CPR_FD_W-1:0] w_i_s14;
+  output reg [PZL_CPR_FD_W-1:0] w_q_s14;
 
   genvar stage;
 
@@ -545,16 +547,20 @@ module pzl_cpr_detect (
 
   // the detector terms are floored, so their low bits have no reader
   /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [PZL_CPR_FD_PROD_W-1:0] fd_forward_s12;
-  reg signed [PZL_CPR_FD_PROD_W-1:0] fd_backward_s12;
+  reg signed [PZL_CPR_FD_PROD_W-1:0] cross_forward_s12;
+  reg signed [PZL_CPR_FD_PROD_W-1:0] cross_backward_s12;
+  reg signed [PZL_CPR_FD_PROD_W-1:0] dot_i_s12;
+  reg signed [PZL_CPR_FD_PROD_W-1:0] dot_q_s12;
   /* verilator lint_on UNUSEDSIGNAL */
   reg frequency_use_s12;
   reg frequency_use_s13;
 
   always @(posedge stage_clk[12]) begin
-    fd_forward_s12    <= y_q_s11 * prev_i_s11;
-    fd_backward_s12   <= y_i_s11 * prev_q_s11;
-    frequency_use_s12 <= frequency_use_s11;
+    cross_forward_s12  <= y_q_s11 * prev_i_s11;
+    cross_backward_s12 <= y_i_s11 * prev_q_s11;
+    dot_i_s12          <= y_i_s11 * prev_i_s11;
+    dot_q_s12          <= y_q_s11 * prev_q_s11;
+    frequency_use_s12  <= frequency_use_s11;
   end
 
   wire lock_out_pipe[PZL_CPR_LOCK_STAGE:PZL_CPR_WRITE_STAGE];
@@ -621,30 +627,44 @@ module pzl_cpr_detect (
     end
   endgenerate
 
-  // s12: detector difference
-  wire signed [PZL_CPR_FD_DIFF_W-1:0] fd_forward_floor_s12 = {
-    fd_forward_s12[PZL_CPR_FD_PROD_W-1], fd_forward_s12[PZL_CPR_FD_PROD_W-1:PZL_CPR_FD_SHIFT]
-  };
-  wire signed [PZL_CPR_FD_DIFF_W-1:0] fd_backward_floor_s12 = {
-    fd_backward_s12[PZL_CPR_FD_PROD_W-1], fd_backward_s12[PZL_CPR_FD_PROD_W-1:PZL_CPR_FD_SHIFT]
-  };
-  reg signed [PZL_CPR_FD_DIFF_W-1:0] fd_diff_s13;
+  // s12: differential product sums
+  function signed [PZL_CPR_FD_DIFF_W-1:0] floor_product;
+    input signed [PZL_CPR_FD_PROD_W-1:0] product;
+    begin
+      floor_product = {product[PZL_CPR_FD_PROD_W-1], product[PZL_CPR_FD_PROD_W-1:PZL_CPR_FD_SHIFT]};
+    end
+  endfunction
+
+  reg signed [PZL_CPR_FD_DIFF_W-1:0] w_i_sum_s13;
+  reg signed [PZL_CPR_FD_DIFF_W-1:0] w_q_sum_s13;
 
   always @(posedge stage_clk[13]) begin
-    fd_diff_s13       <= fd_forward_floor_s12 - fd_backward_floor_s12;
+    w_i_sum_s13       <= floor_product(dot_i_s12) + floor_product(dot_q_s12);
+    w_q_sum_s13       <= floor_product(cross_forward_s12) - floor_product(cross_backward_s12);
     frequency_use_s13 <= frequency_use_s12;
   end
 
-  // s13: detector saturation
+  // s13: saturation
+  function [PZL_CPR_FD_W-1:0] saturate_fd;
+    input signed [PZL_CPR_FD_DIFF_W-1:0] value;
+    begin
+      if (value > FD_MAX) begin
+        saturate_fd = FD_MAX[PZL_CPR_FD_W-1:0];
+      end else if (value < FD_MIN) begin
+        saturate_fd = FD_MIN[PZL_CPR_FD_W-1:0];
+      end else begin
+        saturate_fd = value[PZL_CPR_FD_W-1:0];
+      end
+    end
+  endfunction
+
   always @(posedge stage_clk[PZL_CPR_WRITE_STAGE]) begin
     if (!frequency_use_s13) begin
-      fd_s14 <= {PZL_CPR_FD_W{1'b0}};
-    end else if (fd_diff_s13 > FD_MAX) begin
-      fd_s14 <= FD_MAX[PZL_CPR_FD_W-1:0];
-    end else if (fd_diff_s13 < FD_MIN) begin
-      fd_s14 <= FD_MIN[PZL_CPR_FD_W-1:0];
+      w_i_s14 <= {PZL_CPR_FD_W{1'b0}};
+      w_q_s14 <= {PZL_CPR_FD_W{1'b0}};
     end else begin
-      fd_s14 <= fd_diff_s13[PZL_CPR_FD_W-1:0];
+      w_i_s14 <= saturate_fd(w_i_sum_s13);
+      w_q_s14 <= saturate_fd(w_q_sum_s13);
     end
   end
 
