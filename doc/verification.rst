@@ -319,6 +319,15 @@ a rule of :doc:`interface` written out as expected values.
        coefficient writes, gap and slot-error counting, write-1-to-clear,
        resync stop and realignment
 
+``make -C dv/model valgrind`` (test ``unit-model-valgrind``) runs the whole
+self-test and the ``random_mixed`` stream of the small build through
+``pzl_model_main`` under ``valgrind --error-exitcode=1 --leak-check=full``.
+The model is compiled at ``-O1`` for this run, because an uninitialized read
+in the 8-PSK and 16-APSK metrics, since fixed, showed only at that level. The
+self-test runs as two processes in parallel, split with its ``--only`` and
+``--except`` options, which keeps the test below two minutes on a loaded
+machine. A missing ``valgrind`` fails the test.
+
 Stimulus generator
 ------------------
 

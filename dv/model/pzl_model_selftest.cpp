@@ -1225,34 +1225,87 @@ void test_flush() {
         text("%.0f and %.0f beats", beats[0].size(), beats[1].size()));
 }
 
+struct SelfTest {
+  const char* name;
+  void (*run)();
+};
+
+const SelfTest kSelfTests[] = {
+    {"farrow", test_farrow},
+    {"fir", test_fir},
+    {"sine", test_sine},
+    {"small_pieces", test_small_pieces},
+    {"estimator", test_estimator},
+    {"averages", test_averages},
+    {"registers", test_registers},
+    {"commit", test_commit},
+    {"input", test_input},
+    {"output", test_output},
+    {"8psk_output", test_8psk_output},
+    {"cpr_decisions", test_cpr_decisions},
+    {"ring_decision", test_ring_decision},
+    {"weak_symbols", test_weak_symbols},
+    {"zero_carrier", test_zero_carrier},
+    {"frequency_detector", test_frequency_detector},
+    {"pull_in", test_pull_in},
+    {"lock_drop", test_lock_drop},
+    {"timing_loop", test_timing_loop},
+    {"timing_lock", test_timing_lock},
+    {"normalizers", test_normalizers},
+    {"ring", test_ring},
+    {"demap_metrics", test_demap_metrics},
+    {"mark", test_mark},
+    {"flush", test_flush},
+};
+
+std::vector<std::string> split_names(const std::string& list) {
+  std::vector<std::string> names;
+  size_t begin = 0;
+  while (begin <= list.size()) {
+    const size_t end = std::min(list.find(',', begin), list.size());
+    if (end > begin) names.push_back(list.substr(begin, end - begin));
+    begin = end + 1;
+  }
+  return names;
+}
+
 }  // namespace
 
-int main() {
-  test_farrow();
-  test_fir();
-  test_sine();
-  test_small_pieces();
-  test_estimator();
-  test_averages();
-  test_registers();
-  test_commit();
-  test_input();
-  test_output();
-  test_8psk_output();
-  test_cpr_decisions();
-  test_ring_decision();
-  test_weak_symbols();
-  test_zero_carrier();
-  test_frequency_detector();
-  test_pull_in();
-  test_lock_drop();
-  test_timing_loop();
-  test_timing_lock();
-  test_normalizers();
-  test_ring();
-  test_demap_metrics();
-  test_mark();
-  test_flush();
-  std::printf("%d failed\n", failures);
-  return failures == 0 ? 0 : 1;
+// --only and --except take comma-separated names without the test_ prefix
+int main(int argc, char** argv) {
+  std::vector<std::string> only;
+  std::vector<std::string> except;
+  for (int index = 1; index < argc; ++index) {
+    const std::string flag = argv[index];
+    if ((flag == "--only" || flag == "--except") && index + 1 < argc) {
+      std::vector<std::string>& names = flag == "--only" ? only : except;
+      for (const std::string& name : split_names(argv[++index])) names.push_back(name);
+    } else {
+      std::fprintf(stderr, "usage: pzl_model_selftest [--only NAMES | --except NAMES]\n");
+      return 2;
+    }
+  }
+
+  // a misspelt name must not drop a test silently
+  for (const std::vector<std::string>* names : {&only, &except}) {
+    for (const std::string& name : *names) {
+      const bool known = std::any_of(std::begin(kSelfTests), std::end(kSelfTests),
+                                     [&](const SelfTest& test) { return name == test.name; });
+      if (!known) {
+        std::fprintf(stderr, "unknown self-test %s\n", name.c_str());
+        return 2;
+      }
+    }
+  }
+
+  int run = 0;
+  for (const SelfTest& test : kSelfTests) {
+    const bool listed = std::find(only.begin(), only.end(), test.name) != only.end();
+    const bool excluded = std::find(except.begin(), except.end(), test.name) != except.end();
+    if ((!only.empty() && !listed) || excluded) continue;
+    test.run();
+    ++run;
+  }
+  std::printf("%d failed in %d self-tests\n", failures, run);
+  return failures == 0 && run > 0 ? 0 : 1;
 }
