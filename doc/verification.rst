@@ -294,6 +294,12 @@ a rule of :doc:`interface` written out as expected values.
        within 1 LSB of ``sat_16(A_NOM^2 x / max(|x|^2, R))`` over 300,000
        log-uniform inputs, full scale and seven ``RHO_MIN`` values. A zero
        input gives 0
+   * - Half-symbol hop
+     - The hop flag of every symbol equals a reference that keeps the powers
+       of a whole window, for random levels, spreads and lock. A spread
+       on-time power against a steady mid power hops at symbols 512, 768
+       and 1024 for eight symbols each, and a locked or silent carrier or
+       one with the spread on the mid interpolants never hops
    * - Ring-ratio unit
      - ``RING`` 0x2DA gives 0x53D6_486E_1967. For all 2048 values, ``R1``,
        ``R2`` and ``1 / (2 - k_a)`` are within 1 LSB of a floating-point

@@ -210,7 +210,7 @@ struct LoopOutput {
 };
 
 int64_t step_ratio(uint32_t step);
-LoopOutput timing_loop(int64_t error, uint32_t tloop, uint32_t tpull, int64_t ratio, int64_t integrator);
+LoopOutput timing_loop(int64_t error, uint32_t tloop, uint32_t tpull, int64_t ratio, int64_t integrator, bool hop);
 
 struct InterpCarrier {
   int64_t time = 0;
@@ -234,6 +234,11 @@ struct TedCarrier {
   int64_t deviation = 0;
   int64_t age = 0;
   bool lock = false;
+  int64_t hop_reference = 0;
+  int64_t hop_sum = 0;
+  int64_t hop_difference = 0;
+  int64_t hop_position = 0;
+  int64_t hop_remaining = 0;
 };
 
 struct CprCarrier {
@@ -292,6 +297,7 @@ int64_t frequency_detector(int64_t y_i, int64_t y_q, int64_t prev_i, int64_t pre
 Scale estimate_scale(int64_t m2, int64_t m4, int floor_bits, int64_t apsk_gain);
 uint64_t ring_constants(uint32_t ring);
 void timing_lock(TedCarrier* ted, int64_t i, int64_t q, uint32_t tlock);
+bool half_symbol_hop(TedCarrier* ted, int64_t on_i, int64_t on_q, int64_t mid_i, int64_t mid_q);
 Normalized normalize_cordic(int64_t i, int64_t q);
 Normalized normalize_reciprocal(int64_t i, int64_t q, uint32_t rho_min);
 void demap_metrics(int mod, int64_t z_i, int64_t z_q, uint64_t apsk, int64_t amplitude, int64_t pairs,

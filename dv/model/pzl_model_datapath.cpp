@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cmath>
+#include <cstdlib>
 #include <initializer_list>
 
 #include "pzl_model_core.h"
@@ -170,7 +171,7 @@ void Model::interp_stage(Token token) {
 
 int64_t step_ratio(uint32_t step) { return (static_cast<int64_t>(step) + (int64_t{1} << 22)) >> 23; }
 
-LoopOutput timing_loop(int64_t error, uint32_t tloop, uint32_t tpull, int64_t ratio, int64_t integrator) {
+LoopOutput timing_loop(int64_t error, uint32_t tloop, uint32_t tpull, int64_t ratio, int64_t integrator, bool hop) {
   const int64_t kp = static_cast<int64_t>(tloop & 0xFF) * ratio;
   const int kp_shift = static_cast<int>((tloop >> 8) & 0x1F);
   const int64_t ki = static_cast<int64_t>((tloop >> 16) & 0xFF) * ratio;
@@ -182,7 +183,7 @@ LoopOutput timing_loop(int64_t error, uint32_t tloop, uint32_t tpull, int64_t ra
   const int64_t range = static_cast<int64_t>(tpull) * 32;
 
   LoopOutput output;
-  output.correction = sat(proportional + floor_shift(integrator, 5), 32);
+  output.correction = sat(proportional + floor_shift(integrator, 5) + (hop ? ratio << 19 : 0), 32);
   output.integrator = std::min(std::max(integrator + increment, -range), range);
   return output;
 }
@@ -267,6 +268,26 @@ void timing_lock(TedCarrier* ted, int64_t i, int64_t q, uint32_t tlock) {
   ted->lock = ted->lock ? !fall : rise;
 }
 
+// spread of the on-time against the mid power over windows of 256 symbols, with the lock before the symbol
+bool half_symbol_hop(TedCarrier* ted, int64_t on_i, int64_t on_q, int64_t mid_i, int64_t mid_q) {
+  const int64_t on_power = (on_i * on_i + on_q * on_q) >> 16;
+  const int64_t mid_power = (mid_i * mid_i + mid_q * mid_q) >> 16;
+  const int64_t on_spread = std::min<int64_t>(std::abs(on_power - ted->hop_reference), 65535);
+  const int64_t mid_spread = std::min<int64_t>(std::abs(mid_power - ted->hop_reference), 65535);
+  const int64_t sum = ted->hop_sum + on_power;
+  const int64_t difference = ted->hop_difference + on_spread - mid_spread;
+  const bool end = ((ted->hop_position + 1) & 0xFF) == 0;
+  const bool hop = end && !ted->lock && ted->hop_reference >= 8 && difference > ted->hop_reference * 16;
+  const bool active = hop || ted->hop_remaining > 0;
+
+  ted->hop_position = (ted->hop_position + 1) & 0xFF;
+  ted->hop_reference = end ? sum >> 8 : ted->hop_reference;
+  ted->hop_sum = end ? 0 : sum;
+  ted->hop_difference = end ? 0 : difference;
+  ted->hop_remaining = hop ? 7 : std::max<int64_t>(ted->hop_remaining - 1, 0);
+  return active;
+}
+
 void Model::ted_stage(Token token) {
   CarrierState& state = carriers_[token.carrier];
   TedCarrier& ted = state.ted;
@@ -303,6 +324,11 @@ void Model::ted_stage(Token token) {
     ted.deviation = 0;
     ted.age = 0;
     ted.lock = false;
+    ted.hop_reference = 0;
+    ted.hop_sum = 0;
+    ted.hop_difference = 0;
+    ted.hop_position = 0;
+    ted.hop_remaining = 0;
     ted.awaiting_first = false;
   }
 
@@ -327,8 +353,12 @@ void Model::ted_stage(Token token) {
   ted.previous_i = normalized.i;
   ted.previous_q = normalized.q;
 
+  // half-symbol hop, before the lock update
+  const bool hop = half_symbol_hop(&ted, token.i, token.q, ted.mid_i, ted.mid_q);
+
   // loop filter
-  const LoopOutput loop = timing_loop(error, tloop, tpull, step_ratio(state.ted_active.step), ted.integrator);
+  const LoopOutput loop =
+      timing_loop(error, tloop, tpull, step_ratio(state.ted_active.step), ted.integrator, hop);
   ted.integrator = loop.integrator;
   push_correction(token.carrier, loop.correction, (token.count + l_t_) & kCountMask,
                   now_ - kTedSampleDelay + kTedCorrLatency + 1);

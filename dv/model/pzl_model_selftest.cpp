@@ -840,18 +840,19 @@ void test_timing_loop() {
     const Exact increment =
         clamp(floor_divide(Exact{error} * ki_mant * ratio * 128 + (Exact{1} << ki_shift), Exact{1} << (ki_shift + 1)),
               -(Exact{1} << 30), (Exact{1} << 30) - 1);
-    const Exact correction =
-        clamp(proportional + floor_divide(integrator, 32), -(Exact{1} << 31), (Exact{1} << 31) - 1);
+    const bool hop = trial % 3 == 0;
+    const Exact correction = clamp(proportional + floor_divide(integrator, 32) + (hop ? ratio * 524288 : 0),
+                                   -(Exact{1} << 31), (Exact{1} << 31) - 1);
     const Exact next = clamp(integrator + increment, -range, range);
 
-    const pzl::LoopOutput loop = pzl::timing_loop(error, tloop, tpull, ratio, integrator);
+    const pzl::LoopOutput loop = pzl::timing_loop(error, tloop, tpull, ratio, integrator, hop);
     if (loop.correction != correction || loop.integrator != next) {
       if (exact) detail = text("u %.0f TLOOP %.0f G %.0f", error, tloop, ratio);
       exact = false;
     }
 
     // at G = 256 the filter is the unscaled one with prop = floor(u KP_MANT 2^(9 - KP_SHIFT))
-    if (ratio == 256) {
+    if (ratio == 256 && !hop) {
       const Exact old_proportional = clamp(floor_divide(Exact{error} * kp_mant * 512, Exact{1} << kp_shift),
                                            -(Exact{1} << 31), (Exact{1} << 31) - 1);
       if (loop.correction != clamp(old_proportional + floor_divide(integrator, 32), -(Exact{1} << 31),
@@ -860,7 +861,8 @@ void test_timing_loop() {
       }
     }
   }
-  check(exact, "timing loop with kp = KP_MANT G and ki = KI_MANT G matches exact arithmetic", detail);
+  check(exact, "timing loop with kp = KP_MANT G, ki = KI_MANT G and the hop term G 2^19 matches exact arithmetic",
+        detail);
   check(unscaled, "timing loop at G = 256 equals the unscaled filter");
 }
 
@@ -953,6 +955,104 @@ void test_timing_lock() {
     if (silent.lock || gaussian.lock) quiet = false;
   }
   check(quiet, "zero input with TLOCK = 0 and Gaussian power at the reset TLOCK never lock");
+}
+
+// half-symbol hop against a window-by-window reference
+
+struct HopReference {
+  std::vector<uint64_t> on;
+  std::vector<uint64_t> mid;
+  uint64_t reference = 0;
+  int remaining = 0;
+
+  // h of one symbol, from the powers kept for the whole window
+  bool update(int64_t on_i, int64_t on_q, int64_t mid_i, int64_t mid_q, bool lock) {
+    on.push_back(static_cast<uint64_t>(on_i * on_i + on_q * on_q) / 65536);
+    mid.push_back(static_cast<uint64_t>(mid_i * mid_i + mid_q * mid_q) / 65536);
+    bool hop = false;
+    if (on.size() == 256) {
+      long long difference = 0;
+      uint64_t sum = 0;
+      for (size_t index = 0; index < 256; ++index) {
+        const long long r = static_cast<long long>(reference);
+        difference += std::min(std::llabs(static_cast<long long>(on[index]) - r), 65535LL);
+        difference -= std::min(std::llabs(static_cast<long long>(mid[index]) - r), 65535LL);
+        sum += on[index];
+      }
+      hop = !lock && reference >= 8 && difference > static_cast<long long>(16 * reference);
+      reference = sum / 256;
+      on.clear();
+      mid.clear();
+    }
+    const bool active = hop || remaining > 0;
+    remaining = hop ? 7 : std::max(remaining - 1, 0);
+    return active;
+  }
+};
+
+void test_half_symbol_hop() {
+  std::mt19937_64 random(23);
+  std::normal_distribution<double> noise(0.0, 1.0);
+  std::uniform_int_distribution<int> coin(0, 99);
+
+  // random levels, spreads and lock, symbol by symbol
+  bool same = true;
+  int hops = 0;
+  std::string detail;
+  for (int run = 0; run < 60 && same; ++run) {
+    pzl::TedCarrier ted;
+    HopReference reference;
+    const double level = std::ldexp(1.0, 6 + run % 10);
+    const double on_spread = (run % 5) * 0.25;
+    const double mid_spread = ((run / 5) % 5) * 0.25;
+    const int lock_percent = run % 3 == 0 ? 0 : 10 * (run % 7);
+    for (int symbol = 0; symbol < 3000; ++symbol) {
+      auto rail = [&](double spread) {
+        return std::min<int64_t>(32767, std::max<int64_t>(-32768, std::llround(level * (1.0 + spread * noise(random)))));
+      };
+      const int64_t on_i = rail(on_spread);
+      const int64_t on_q = rail(on_spread);
+      const int64_t mid_i = rail(mid_spread);
+      const int64_t mid_q = rail(mid_spread);
+      ted.lock = coin(random) < lock_percent;
+      const bool expected = reference.update(on_i, on_q, mid_i, mid_q, ted.lock);
+      if (pzl::half_symbol_hop(&ted, on_i, on_q, mid_i, mid_q) != expected) {
+        detail = text("run %.0f symbol %.0f", run, symbol);
+        same = false;
+        break;
+      }
+      if (expected && ted.hop_remaining == 7) ++hops;
+    }
+  }
+  check(same && hops > 20, "half-symbol hop flag follows the window rule for random levels, spreads and lock",
+        text("%.0f hops", hops) + (detail.empty() ? "" : ", " + detail));
+
+  // spread on-time and steady mid power: the first decision at symbol 512, eight symbols with h
+  pzl::TedCarrier ted;
+  std::vector<int> flagged;
+  for (int symbol = 1; symbol <= 1100; ++symbol) {
+    const int64_t on = std::llround(8192 * (1.0 + 0.5 * noise(random)));
+    if (pzl::half_symbol_hop(&ted, on, 0, 8192, 0)) flagged.push_back(symbol);
+  }
+  const std::vector<int> expected = {512, 513, 514, 515, 516, 517, 518, 519, 768, 769, 770, 771, 772, 773, 774, 775,
+                                     1024, 1025, 1026, 1027, 1028, 1029, 1030, 1031};
+  check(flagged == expected, "spread on-time power hops at symbols 512, 768 and 1024 for eight symbols each",
+        text("%.0f flagged symbols", flagged.size()));
+
+  // no hop while locked, for a silent carrier, or when the mid power spreads more
+  pzl::TedCarrier locked;
+  pzl::TedCarrier silent;
+  pzl::TedCarrier centred;
+  bool quiet = true;
+  for (int symbol = 0; symbol < 3000; ++symbol) {
+    const int64_t on = std::llround(8192 * (1.0 + 0.5 * noise(random)));
+    const int64_t mid = std::llround(8192 * (1.0 + 0.5 * noise(random)));
+    locked.lock = true;
+    quiet = quiet && !pzl::half_symbol_hop(&locked, on, 0, 8192, 0);
+    quiet = quiet && !pzl::half_symbol_hop(&silent, 0, 0, 0, 0);
+    quiet = quiet && !pzl::half_symbol_hop(&centred, 8192, 0, mid, 0);
+  }
+  check(quiet, "no hop with LOCK set, with zero input or with the spread on the mid interpolants");
 }
 
 // timing detector normalizers against the exact functions
@@ -1251,6 +1351,7 @@ const SelfTest kSelfTests[] = {
     {"lock_drop", test_lock_drop},
     {"timing_loop", test_timing_loop},
     {"timing_lock", test_timing_lock},
+    {"half_symbol_hop", test_half_symbol_hop},
     {"normalizers", test_normalizers},
     {"ring", test_ring},
     {"demap_metrics", test_demap_metrics},
