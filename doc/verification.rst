@@ -282,7 +282,11 @@ a rule of :doc:`interface` written out as expected values.
        acquisition
    * - Frequency detector
      - A QPSK symbol pair at ``A_NOM`` turning by ``f`` gives
-       ``2^11 sin(2 pi f)`` within 2 LSB
+       ``2^11 sin(2 pi f)`` within 2 LSB, also when the pair crosses a
+       decision boundary. For every modulation and random ``w`` away from
+       the fold lines, ``fd`` is within ``1 + |w| / 2^14`` of ``|w|`` times
+       the sine of the angle of ``w`` from the nearest grid point found
+       with ``atan2``, and ``w = 0`` gives 0
    * - Acquisition
      - A noiseless QPSK carrier turning by 0.006, -0.012 and 0.02 turn per
        symbol with the reset ``CACQ`` ends with ``FREQ`` within 1% of the

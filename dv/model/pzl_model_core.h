@@ -250,7 +250,13 @@ struct CprCarrier {
   int64_t count = 0;
   int64_t prev_i = 0;
   int64_t prev_q = 0;
-  int64_t fd = 0;
+  int64_t w_i = 0;
+  int64_t w_q = 0;
+};
+
+struct Differential {
+  int64_t i = 0;
+  int64_t q = 0;
 };
 
 struct Decision {
@@ -293,7 +299,8 @@ int64_t agc_scale(int64_t sample, int64_t gain);
 int64_t farrow_sample(int64_t a, int64_t b, int64_t c, int64_t d, int64_t mu);
 void phase_sin_cos(uint32_t phase, int64_t* sine, int64_t* cosine);
 Decision cpr_decide(int mod, int64_t z_i, int64_t z_q, int64_t ring_sum, bool acquiring);
-int64_t frequency_detector(int64_t y_i, int64_t y_q, int64_t prev_i, int64_t prev_q);
+Differential differential_product(int64_t y_i, int64_t y_q, int64_t prev_i, int64_t prev_q);
+int64_t frequency_detector(int mod, const Differential& w);
 Scale estimate_scale(int64_t m2, int64_t m4, int floor_bits, int64_t apsk_gain);
 uint64_t ring_constants(uint32_t ring);
 void timing_lock(TedCarrier* ted, int64_t i, int64_t q, uint32_t tlock);

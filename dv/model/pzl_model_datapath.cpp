@@ -474,8 +474,37 @@ Decision cpr_decide(int mod, int64_t z_i, int64_t z_q, int64_t ring_sum, bool ac
   return decision;
 }
 
-int64_t frequency_detector(int64_t y_i, int64_t y_q, int64_t prev_i, int64_t prev_q) {
-  return sat(floor_shift(y_q * prev_i, 16) - floor_shift(y_i * prev_q, 16), 18);
+Differential differential_product(int64_t y_i, int64_t y_q, int64_t prev_i, int64_t prev_q) {
+  Differential w;
+  w.i = sat(floor_shift(y_i * prev_i, 16) + floor_shift(y_q * prev_q, 16), 18);
+  w.q = sat(floor_shift(y_q * prev_i, 16) - floor_shift(y_i * prev_q, 16), 18);
+  return w;
+}
+
+// phase of w against the nearest point of the sector grid of the modulation
+int64_t frequency_detector(int mod, const Differential& w) {
+  const int64_t s_i = sign_of(w.i);
+  const int64_t s_q = sign_of(w.q);
+  const int64_t a_i = s_i * w.i;
+  const int64_t a_q = s_q * w.q;
+  const int64_t larger = std::max(a_i, a_q);
+  const int64_t smaller = std::min(a_i, a_q);
+  const bool h = a_i >= a_q;
+  auto sector = [&](int64_t k) { return 256 * smaller >= k * larger; };
+
+  int64_t c = h ? 16384 : 0;
+  int64_t s = h ? 0 : 16384;
+  if (mod == kModBpsk) {
+    c = 16384;
+    s = 0;
+  } else if (mod == kMod8psk && sector(106)) {
+    c = 11585;
+    s = 11585;
+  } else if (mod == kMod16apsk && sector(69)) {
+    c = h ? 14189 : 8192;
+    s = h ? 8192 : 14189;
+  }
+  return sat(floor_shift(s_i * s_q * (a_q * c - a_i * s), 14), 18);
 }
 
 void Model::cpr_stage(Token token) {
@@ -513,13 +542,19 @@ void Model::cpr_stage(Token token) {
   const uint64_t apsk = state.cpr_active.apsk;
   const int64_t ring_sum = static_cast<int64_t>((apsk & 0xFFFF) + ((apsk >> 16) & 0xFFFF));
   const Decision decision = cpr_decide(mod, z_i, z_q, ring_sum, acq);
-  const int64_t fd_stored = cpr.fd;
+  Differential stored;
+  stored.i = cpr.w_i;
+  stored.q = cpr.w_q;
+  const int64_t fd = frequency_detector(mod, stored);
   if (decision.frequency_used) {
-    cpr.fd = frequency_detector(decision.y_i, decision.y_q, cpr.prev_i, cpr.prev_q);
+    const Differential w = differential_product(decision.y_i, decision.y_q, cpr.prev_i, cpr.prev_q);
+    cpr.w_i = w.i;
+    cpr.w_q = w.q;
     cpr.prev_i = decision.y_i;
     cpr.prev_q = decision.y_q;
   } else {
-    cpr.fd = 0;
+    cpr.w_i = 0;
+    cpr.w_q = 0;
     cpr.prev_i = 0;
     cpr.prev_q = 0;
   }
@@ -538,7 +573,7 @@ void Model::cpr_stage(Token token) {
   }
 
   // loop filter
-  const int64_t frequency_term = acq && !lock ? floor_shift(fd_stored * fll_mant * 4096, fll_shift) : 0;
+  const int64_t frequency_term = acq && !lock ? floor_shift(fd * fll_mant * 4096, fll_shift) : 0;
   const int64_t proportional = loop_term(decision.error, cloop & 0xFF, proportional_shift);
   const int64_t integral = loop_term(decision.error, (cloop >> 16) & 0xFF, integral_shift);
   const uint32_t freq = wrap32(static_cast<int64_t>(wrap32(cpr.freq)) + frequency_term + integral);

@@ -678,18 +678,22 @@ void test_zero_carrier() {
 
 // frequency detector gain and the pull-in of a rotating carrier
 
+int64_t qpsk_detector(double previous_angle, double angle) {
+  const pzl::Decision previous = pzl::cpr_decide(pzl::kModQpsk, std::llround(8192 * std::cos(previous_angle)),
+                                                 std::llround(8192 * std::sin(previous_angle)), 0, true);
+  const pzl::Decision current = pzl::cpr_decide(pzl::kModQpsk, std::llround(8192 * std::cos(angle)),
+                                                std::llround(8192 * std::sin(angle)), 0, true);
+  return pzl::frequency_detector(pzl::kModQpsk,
+                                 pzl::differential_product(current.y_i, current.y_q, previous.y_i, previous.y_q));
+}
+
 void test_frequency_detector() {
   const double pi = std::acos(-1.0);
   bool gain = true;
   std::string detail;
   for (double f : {-0.02, -0.005, 0.001, 0.004, 0.01, 0.03}) {
     for (double start : {0.3, 1.1, 2.0}) {
-      const double now = start + 2 * pi * f;
-      const pzl::Decision previous =
-          pzl::cpr_decide(pzl::kModQpsk, std::llround(8192 * std::cos(start)), std::llround(8192 * std::sin(start)), 0, true);
-      const pzl::Decision current =
-          pzl::cpr_decide(pzl::kModQpsk, std::llround(8192 * std::cos(now)), std::llround(8192 * std::sin(now)), 0, true);
-      const int64_t fd = pzl::frequency_detector(current.y_i, current.y_q, previous.y_i, previous.y_q);
+      const int64_t fd = qpsk_detector(start, start + 2 * pi * f);
       if (std::fabs(fd - 2048 * std::sin(2 * pi * f)) > 2.0) {
         gain = false;
         detail += text("f %.3f fd %.0f expected %.1f ", f, fd, 2048 * std::sin(2 * pi * f));
@@ -697,6 +701,60 @@ void test_frequency_detector() {
     }
   }
   check(gain, "qpsk frequency detector is 2^11 sin(2 pi f) at A_NOM", detail);
+
+  // pairs that cross a decision boundary keep the full slope
+  bool crossing = true;
+  detail.clear();
+  for (double f : {-0.03, -0.01, 0.004, 0.02}) {
+    for (double boundary : {0.0, 0.5 * pi, pi, 1.5 * pi}) {
+      const int64_t fd = qpsk_detector(boundary - pi * f, boundary + pi * f);
+      if (std::fabs(fd - 2048 * std::sin(2 * pi * f)) > 2.0) {
+        crossing = false;
+        detail += text("f %.3f fd %.0f expected %.1f ", f, fd, 2048 * std::sin(2 * pi * f));
+      }
+    }
+  }
+  check(crossing, "qpsk frequency detector across a decision boundary is 2^11 sin(2 pi f)", detail);
+
+  // fold of w on the grid of each modulation against atan2, away from the fold lines
+  std::mt19937_64 random(29);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  const struct {
+    int mod;
+    double grid;
+    const char* name;
+  } grids[4] = {{pzl::kModBpsk, pi, "bpsk"}, {pzl::kModQpsk, pi / 2, "qpsk"}, {pzl::kMod8psk, pi / 4, "8psk"},
+                {pzl::kMod16apsk, pi / 6, "16apsk"}};
+  for (const auto& grid : grids) {
+    bool folded = true;
+    int compared = 0;
+    double worst = 0.0;
+    for (int trial = 0; trial < 100000; ++trial) {
+      const double magnitude = 4.0 + 131000.0 * unit(random);
+      const double angle = 2.0 * pi * unit(random);
+      const int64_t w_i = std::llround(magnitude * std::cos(angle));
+      const int64_t w_q = std::llround(magnitude * std::sin(angle));
+      if (std::max(std::abs(w_i), std::abs(w_q)) > 131071) continue;
+      const double exact_angle = std::atan2(static_cast<double>(w_q), static_cast<double>(w_i));
+      const double point = std::round(exact_angle / grid.grid) * grid.grid;
+      const double offset = exact_angle - point;
+      if (std::fabs(offset) > 0.5 * grid.grid - 0.01) continue;
+      pzl::Differential w;
+      w.i = w_i;
+      w.q = w_q;
+      const double length = std::hypot(static_cast<double>(w_i), static_cast<double>(w_q));
+      const double error = std::fabs(pzl::frequency_detector(grid.mod, w) - length * std::sin(offset));
+      worst = std::max(worst, error);
+
+      // the floor, and half an LSB in each of the two grid constants
+      folded = folded && error <= 1.0 + length / 16384.0;
+      ++compared;
+    }
+    pzl::Differential zero;
+    folded = folded && pzl::frequency_detector(grid.mod, zero) == 0;
+    check(folded && compared > 50000, std::string(grid.name) + " frequency detector is |w| sin of w against the grid",
+          text("%.0f pairs, worst %.2f", compared, worst));
+  }
 }
 
 struct Rotation {
