@@ -287,6 +287,12 @@ a rule of :doc:`interface` written out as expected values.
        the fold lines, ``fd`` is within ``1 + |w| / 2^14`` of ``|w|`` times
        the sine of the angle of ``w`` from the nearest grid point found
        with ``atan2``, and ``w = 0`` gives 0
+   * - Frequency limit
+     - ``f_A`` equals ``freq + t_F`` clipped to ``[-2^27, 2^27 - 1]`` in
+       exact arithmetic for random ``freq``, ``fd`` and ``CACQ`` while the
+       detector drives, and ``freq`` otherwise. Through the model, a silent
+       carrier forced to ``freq`` = ``2^28`` is limited in acquisition
+       without lock and keeps it in tracking or with lock
    * - Acquisition
      - A noiseless QPSK carrier turning by 0.006, -0.012 and 0.02 turn per
        symbol with the reset ``CACQ`` ends with ``FREQ`` within 1% of the

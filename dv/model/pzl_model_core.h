@@ -38,6 +38,7 @@ constexpr int kEventDelay = 2;
 constexpr int64_t kCountMask = 0xFF;
 constexpr int64_t kGainOne = 0x8000;
 constexpr int64_t kUnitTime = int64_t{1} << 30;
+constexpr int64_t kFrequencyLimit = int64_t{1} << 27;
 
 // global register offsets
 constexpr int kRegId = 0x000;
@@ -301,6 +302,7 @@ void phase_sin_cos(uint32_t phase, int64_t* sine, int64_t* cosine);
 Decision cpr_decide(int mod, int64_t z_i, int64_t z_q, int64_t ring_sum, bool acquiring);
 Differential differential_product(int64_t y_i, int64_t y_q, int64_t prev_i, int64_t prev_q);
 int64_t frequency_detector(int mod, const Differential& w);
+int64_t frequency_start(int64_t freq, int64_t fd, uint32_t cacq, bool driving);
 Scale estimate_scale(int64_t m2, int64_t m4, int floor_bits, int64_t apsk_gain);
 uint64_t ring_constants(uint32_t ring);
 void timing_lock(TedCarrier* ted, int64_t i, int64_t q, uint32_t tlock);

@@ -507,6 +507,13 @@ int64_t frequency_detector(int mod, const Differential& w) {
   return sat(floor_shift(s_i * s_q * (a_q * c - a_i * s), 14), 18);
 }
 
+int64_t frequency_start(int64_t freq, int64_t fd, uint32_t cacq, bool driving) {
+  const int64_t current = static_cast<int32_t>(wrap32(freq));
+  if (!driving) return current;
+  const int64_t term = floor_shift(fd * static_cast<int64_t>(cacq & 0xFF) * 4096, static_cast<int>((cacq >> 8) & 0x1F));
+  return std::min(std::max(current + term, -kFrequencyLimit), kFrequencyLimit - 1);
+}
+
 void Model::cpr_stage(Token token) {
   CarrierState& state = carriers_[token.carrier];
   CprCarrier& cpr = state.cpr;
@@ -525,7 +532,6 @@ void Model::cpr_stage(Token token) {
   const uint32_t cloop = state.cpr_active.cloop;
   const uint32_t cacq = state.cpr_active.cacq;
   const uint32_t fll_mant = cacq & 0xFF;
-  const int fll_shift = static_cast<int>((cacq >> 8) & 0x1F);
   const int dwell = static_cast<int>((cacq >> 16) & 0xF);
   const int loss = static_cast<int>((cacq >> 20) & 0xF);
   const bool acq = cpr.acq;
@@ -573,10 +579,10 @@ void Model::cpr_stage(Token token) {
   }
 
   // loop filter
-  const int64_t frequency_term = acq && !lock ? floor_shift(fd * fll_mant * 4096, fll_shift) : 0;
   const int64_t proportional = loop_term(decision.error, cloop & 0xFF, proportional_shift);
   const int64_t integral = loop_term(decision.error, (cloop >> 16) & 0xFF, integral_shift);
-  const uint32_t freq = wrap32(static_cast<int64_t>(wrap32(cpr.freq)) + frequency_term + integral);
+  const int64_t start = frequency_start(cpr.freq, fd, cacq, acq && !lock);
+  const uint32_t freq = wrap32(start + integral);
   cpr.freq = static_cast<int32_t>(freq);
   cpr.phase = wrap32(cpr.phase + proportional + static_cast<int64_t>(freq));
 

@@ -866,6 +866,81 @@ Exact floor_divide(Exact numerator, Exact denominator) {
 
 Exact clamp(Exact value, Exact low, Exact high) { return std::min(high, std::max(low, value)); }
 
+// frequency start f_A against exact arithmetic, and the limit through the whole model
+
+class ForcedFrequency : public pzl::ProbeHooks {
+ public:
+  ForcedFrequency(int64_t freq, bool acq, bool lock) : freq_(freq), acq_(acq), lock_(lock) {}
+  void interp(int, const pzl::Token&, pzl::InterpCarrier*) override {}
+  void cpr(int carrier, const pzl::Token&, pzl::CprCarrier* cpr) override {
+    if (carrier != 0) return;
+    if (symbols == kStart) {
+      cpr->freq = freq_;
+      cpr->acq = acq_;
+      cpr->lock = lock_;
+      cpr->lock_metric = lock_ ? 1 << 16 : 0;
+      cpr->count = 0;
+    }
+    if (symbols == kStart + 1) after = cpr->freq;
+    ++symbols;
+  }
+  static constexpr int kStart = 50;
+  int symbols = 0;
+  int64_t after = 0;
+
+ private:
+  int64_t freq_;
+  bool acq_;
+  bool lock_;
+};
+
+int64_t forced_frequency(int64_t freq, bool acq, bool lock) {
+  pzl::Model model(8);
+  ForcedFrequency hooks(freq, acq, lock);
+  model.set_probe_hooks(&hooks);
+  model.apb_write(carrier_reg(0, 0x00), 0x23u, 0xF);
+  model.cycle(false, 0, 0);
+  model.apb_write(kCommit, 1u, 0xF);
+  for (int cycle = 0; cycle < 100; ++cycle) model.cycle(false, 0, 0);
+  for (int cycle = 0; cycle < 8 * 4 * 80; ++cycle) model.cycle(true, 0, static_cast<uint32_t>(cycle % 8));
+  return hooks.symbols > ForcedFrequency::kStart + 1 ? hooks.after : -1;
+}
+
+void test_frequency_limit() {
+  std::mt19937_64 random(31);
+  std::uniform_int_distribution<uint32_t> word(0, 0xFFFFFFFFu);
+  std::uniform_int_distribution<int64_t> detector(-(1 << 17), (1 << 17) - 1);
+  bool exact = true;
+  bool limited = false;
+  std::string detail;
+  for (int trial = 0; trial < 400000; ++trial) {
+    const int64_t freq = static_cast<int32_t>(word(random)) >> (trial % 8);
+    const int64_t fd = trial % 5 == 0 ? detector(random) >> 8 : detector(random);
+    const uint32_t cacq = word(random) & 0x00FF1FFFu;
+    const bool driving = trial % 4 != 0;
+    const Exact term = floor_divide(Exact{fd} * (cacq & 0xFF) * 4096, Exact{1} << ((cacq >> 8) & 0x1F));
+    const Exact expected = driving ? clamp(Exact{freq} + term, -(Exact{1} << 27), (Exact{1} << 27) - 1) : Exact{freq};
+    if (pzl::frequency_start(freq, fd, cacq, driving) != expected) {
+      if (exact) detail = text("freq %.0f fd %.0f CACQ %.0f", freq, fd, cacq);
+      exact = false;
+    }
+    if (driving && (expected == -(Exact{1} << 27) || expected == (Exact{1} << 27) - 1)) limited = true;
+  }
+  check(exact && limited, "f_A is freq + t_F limited to [-2^27, 2^27) while acquiring without lock", detail);
+
+  // a silent carrier has fd = 0 and e = 0, so only the limit can move freq
+  const int64_t far = int64_t{1} << 28;
+  const int64_t acquiring = forced_frequency(far, true, false);
+  const int64_t negative = forced_frequency(-far, true, false);
+  const int64_t inside = forced_frequency((int64_t{1} << 27) - 5, true, false);
+  const int64_t tracking = forced_frequency(far, false, false);
+  const int64_t locked = forced_frequency(far, true, true);
+  check(acquiring == (int64_t{1} << 27) - 1 && negative == -(int64_t{1} << 27) && inside == (int64_t{1} << 27) - 5 &&
+            tracking == far && locked == far,
+        "freq of 2^28 is limited in acquisition without lock and kept in tracking or with lock",
+        text("%.0f %.0f %.0f ", acquiring, negative, inside) + text("%.0f %.0f", tracking, locked));
+}
+
 void test_timing_loop() {
   const uint32_t steps[5] = {0x80000000u, 0xFFFFFFFFu, 0x40000000u, 1181116006u, 0x5C000000u};
   const int64_t ratios[5] = {256, 512, 128, 141, 184};
@@ -1405,6 +1480,7 @@ const SelfTest kSelfTests[] = {
     {"weak_symbols", test_weak_symbols},
     {"zero_carrier", test_zero_carrier},
     {"frequency_detector", test_frequency_detector},
+    {"frequency_limit", test_frequency_limit},
     {"pull_in", test_pull_in},
     {"lock_drop", test_lock_drop},
     {"timing_loop", test_timing_loop},
