@@ -328,7 +328,7 @@ a rule of :doc:`interface` written out as expected values.
      - A run with a flush every 64 cycles gives the same beats as a run
        without
    * - Registers and input
-     - Reset values (among them ``TLOCK`` 0x000B2040, ``CLOCK``
+     - Reset values (among them ``TLOCK`` 0x000A807A, ``CLOCK``
        0x00083050, ``CLOOP`` 0x0DA806C4 and ``CACQ`` 0x00890A80), unmapped
        addresses, strobes, read-only and counter
        writes, masks, direct apply at ``t + 2``, refused shadow and
