@@ -309,7 +309,9 @@ a rule of :doc:`interface` written out as expected values.
        of a whole window, for random levels, spreads and lock. A spread
        on-time power against a steady mid power hops at symbols 512, 768
        and 1024 for eight symbols each, and a locked or silent carrier or
-       one with the spread on the mid interpolants never hops
+       one with the spread on the mid interpolants never hops. With
+       ``HOP_EN`` = 0 the same input never hops and leaves the same window
+       state
    * - Ring-ratio unit
      - ``RING`` 0x2DA gives 0x53D6_486E_1967. For all 2048 values, ``R1``,
        ``R2`` and ``1 / (2 - k_a)`` are within 1 LSB of a floating-point
@@ -328,10 +330,11 @@ a rule of :doc:`interface` written out as expected values.
      - A run with a flush every 64 cycles gives the same beats as a run
        without
    * - Registers and input
-     - Reset values (among them ``TLOCK`` 0x000A807A, ``CLOCK``
-       0x00083050, ``CLOOP`` 0x0DA806C4 and ``CACQ`` 0x00890A80), unmapped
-       addresses, strobes, read-only and counter
-       writes, masks, direct apply at ``t + 2``, refused shadow and
+     - Reset values (among them ``TLOOP`` 0x8FC3058F, ``TLOCK``
+       0x000A807A, ``CLOCK`` 0x00083050, ``CLOOP`` 0x0DA806C4 and ``CACQ``
+       0x00890A80), unmapped addresses, strobes, read-only and counter
+       writes, masks (``HOP_EN`` kept in ``TLOOP`` bit 31), direct apply at
+       ``t + 2``, refused shadow and
        coefficient writes, gap and slot-error counting, write-1-to-clear,
        resync stop and realignment
 

@@ -262,7 +262,7 @@ void Model::apply_shadow_write(int carrier, int offset, uint32_t data) {
   switch (offset) {
     case kCregCfg: shadow.cfg = data & kCfgMask; break;
     case kCregStep: shadow.step = data; break;
-    case kCregTloop: shadow.tloop = data & kGainMask; break;
+    case kCregTloop: shadow.tloop = data & kTloopMask; break;
     case kCregTpull: shadow.tpull = data & kTpullMask; break;
     case kCregCloop: shadow.cloop = data & kGainMask; break;
     case kCregCacq: shadow.cacq = data & kCacqMask; break;

@@ -269,7 +269,7 @@ void timing_lock(TedCarrier* ted, int64_t i, int64_t q, uint32_t tlock) {
 }
 
 // spread of the on-time against the mid power over windows of 256 symbols, with the lock before the symbol
-bool half_symbol_hop(TedCarrier* ted, int64_t on_i, int64_t on_q, int64_t mid_i, int64_t mid_q) {
+bool half_symbol_hop(TedCarrier* ted, int64_t on_i, int64_t on_q, int64_t mid_i, int64_t mid_q, bool enable) {
   const int64_t on_power = (on_i * on_i + on_q * on_q) >> 16;
   const int64_t mid_power = (mid_i * mid_i + mid_q * mid_q) >> 16;
   const int64_t on_spread = std::min<int64_t>(std::abs(on_power - ted->hop_reference), 65535);
@@ -277,7 +277,7 @@ bool half_symbol_hop(TedCarrier* ted, int64_t on_i, int64_t on_q, int64_t mid_i,
   const int64_t sum = ted->hop_sum + on_power;
   const int64_t difference = ted->hop_difference + on_spread - mid_spread;
   const bool end = ((ted->hop_position + 1) & 0xFF) == 0;
-  const bool hop = end && !ted->lock && ted->hop_reference >= 8 && difference > ted->hop_reference * 16;
+  const bool hop = end && enable && !ted->lock && ted->hop_reference >= 8 && difference > ted->hop_reference * 16;
   const bool active = hop || ted->hop_remaining > 0;
 
   ted->hop_position = (ted->hop_position + 1) & 0xFF;
@@ -354,7 +354,7 @@ void Model::ted_stage(Token token) {
   ted.previous_q = normalized.q;
 
   // half-symbol hop, before the lock update
-  const bool hop = half_symbol_hop(&ted, token.i, token.q, ted.mid_i, ted.mid_q);
+  const bool hop = half_symbol_hop(&ted, token.i, token.q, ted.mid_i, ted.mid_q, (tloop >> 31) != 0);
 
   // loop filter
   const LoopOutput loop =

@@ -260,6 +260,13 @@ void test_registers() {
   check(h.read(carrier_reg(4, 0x14)) == 0x00890A80u, "CACQ reset value");
   check(h.read(0x028) == 0x000A807Au && h.read(0x02C) == 0x00083050u, "TLOCK and CLOCK reset values");
   check(h.read(carrier_reg(4, 0x10)) == 0x0DA806C4u, "CLOOP reset value");
+  check(h.read(carrier_reg(4, 0x08)) == 0x8FC3058Fu, "TLOOP reset value with HOP_EN set");
+  h.write(carrier_reg(5, 0x08), 0xFFFFFFFFu);
+  h.idle(1);
+  h.write(carrier_reg(5, 0x10), 0xFFFFFFFFu);
+  h.idle(1);
+  check(h.read(carrier_reg(5, 0x08)) == 0x9FFF1FFFu && h.read(carrier_reg(5, 0x10)) == 0x1FFF1FFFu,
+        "TLOOP keeps HOP_EN in bit 31, CLOOP reserved bits read zero");
   h.write(carrier_reg(1, 0x00), 0xFFFFFFFFu);
   h.idle(1);
   check(h.read(carrier_reg(1, 0x00)) == 0xFFu, "CFG masked to [7:0]");
@@ -1149,7 +1156,7 @@ void test_half_symbol_hop() {
       const int64_t mid_q = rail(mid_spread);
       ted.lock = coin(random) < lock_percent;
       const bool expected = reference.update(on_i, on_q, mid_i, mid_q, ted.lock);
-      if (pzl::half_symbol_hop(&ted, on_i, on_q, mid_i, mid_q) != expected) {
+      if (pzl::half_symbol_hop(&ted, on_i, on_q, mid_i, mid_q, true) != expected) {
         detail = text("run %.0f symbol %.0f", run, symbol);
         same = false;
         break;
@@ -1162,15 +1169,23 @@ void test_half_symbol_hop() {
 
   // spread on-time and steady mid power: the first decision at symbol 512, eight symbols with h
   pzl::TedCarrier ted;
+  pzl::TedCarrier disabled;
   std::vector<int> flagged;
+  bool same_state = true;
+  bool never = true;
   for (int symbol = 1; symbol <= 1100; ++symbol) {
     const int64_t on = std::llround(8192 * (1.0 + 0.5 * noise(random)));
-    if (pzl::half_symbol_hop(&ted, on, 0, 8192, 0)) flagged.push_back(symbol);
+    if (pzl::half_symbol_hop(&ted, on, 0, 8192, 0, true)) flagged.push_back(symbol);
+    never = never && !pzl::half_symbol_hop(&disabled, on, 0, 8192, 0, false);
+    same_state = same_state && disabled.hop_reference == ted.hop_reference && disabled.hop_sum == ted.hop_sum &&
+                 disabled.hop_difference == ted.hop_difference && disabled.hop_position == ted.hop_position &&
+                 disabled.hop_remaining == 0;
   }
   const std::vector<int> expected = {512, 513, 514, 515, 516, 517, 518, 519, 768, 769, 770, 771, 772, 773, 774, 775,
                                      1024, 1025, 1026, 1027, 1028, 1029, 1030, 1031};
   check(flagged == expected, "spread on-time power hops at symbols 512, 768 and 1024 for eight symbols each",
         text("%.0f flagged symbols", flagged.size()));
+  check(never && same_state, "HOP_EN = 0 never hops and updates the window state as with HOP_EN = 1");
 
   // no hop while locked, for a silent carrier, or when the mid power spreads more
   pzl::TedCarrier locked;
@@ -1181,9 +1196,9 @@ void test_half_symbol_hop() {
     const int64_t on = std::llround(8192 * (1.0 + 0.5 * noise(random)));
     const int64_t mid = std::llround(8192 * (1.0 + 0.5 * noise(random)));
     locked.lock = true;
-    quiet = quiet && !pzl::half_symbol_hop(&locked, on, 0, 8192, 0);
-    quiet = quiet && !pzl::half_symbol_hop(&silent, 0, 0, 0, 0);
-    quiet = quiet && !pzl::half_symbol_hop(&centred, 8192, 0, mid, 0);
+    quiet = quiet && !pzl::half_symbol_hop(&locked, on, 0, 8192, 0, true);
+    quiet = quiet && !pzl::half_symbol_hop(&silent, 0, 0, 0, 0, true);
+    quiet = quiet && !pzl::half_symbol_hop(&centred, 8192, 0, mid, 0, true);
   }
   check(quiet, "no hop with LOCK set, with zero input or with the spread on the mid interpolants");
 }
