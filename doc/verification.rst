@@ -311,7 +311,11 @@ a rule of :doc:`interface` written out as expected values.
        and 1024 for eight symbols each, and a locked or silent carrier or
        one with the spread on the mid interpolants never hops. With
        ``HOP_EN`` = 0 the same input never hops and leaves the same window
-       state
+       state. Through the model, a noiseless QPSK carrier at 4 samples per
+       symbol and roll-off 0.05 with zero loop gains is started at each of
+       the four sample offsets. Only the offset whose on-time power spreads
+       most hops, with corrections of exactly ``G 2^19`` for symbols 512 to
+       519 and 0 for every other symbol, and none hops with ``HOP_EN`` = 0
    * - Ring-ratio unit
      - ``RING`` 0x2DA gives 0x53D6_486E_1967. For all 2048 values, ``R1``,
        ``R2`` and ``1 / (2 - k_a)`` are within 1 LSB of a floating-point

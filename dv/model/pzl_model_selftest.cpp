@@ -1203,6 +1203,113 @@ void test_half_symbol_hop() {
   check(quiet, "no hop with LOCK set, with zero input or with the spread on the mid interpolants");
 }
 
+// hop through the whole model: QPSK at 4 samples per symbol with the gains at 0, so that every correction is h G 2^19
+
+class CorrectionLog : public pzl::ProbeHooks {
+ public:
+  void interp(int carrier, const pzl::Token&, pzl::InterpCarrier* interp) override {
+    if (carrier != 0) return;
+    for (const pzl::Correction& correction : interp->queue) {
+      if (correction.visible > last_visible) {
+        values.push_back(correction.value);
+        last_visible = correction.visible;
+      }
+    }
+  }
+  void cpr(int carrier, const pzl::Token& token, pzl::CprCarrier*) override {
+    if (carrier == 0 && powers.size() < 500) powers.push_back(static_cast<double>(token.i * token.i + token.q * token.q));
+  }
+
+  // mean deviation of the on-time power over its mean, large when the on-time interpolants fall between symbols
+  double spread() const {
+    double mean = 0.0;
+    for (double power : powers) mean += power / powers.size();
+    double deviation = 0.0;
+    for (double power : powers) deviation += std::fabs(power - mean) / powers.size();
+    return deviation / mean;
+  }
+
+  int64_t last_visible = -1;
+  std::vector<int64_t> values;
+  std::vector<double> powers;
+};
+
+std::vector<int64_t> hop_corrections(int offset, uint32_t tloop, double* spread = nullptr) {
+  const double pi = std::acos(-1.0);
+  std::mt19937_64 random(37);
+  const int symbols = 1200;
+  const int span = 64;
+  std::vector<double> wave_i(4 * symbols + 2 * span, 0.0);
+  std::vector<double> wave_q(wave_i.size(), 0.0);
+  for (int symbol = 0; symbol < symbols; ++symbol) {
+    const double angle = pi / 4 + pi / 2 * static_cast<double>(random() % 4);
+    for (int tap = -span; tap <= span; ++tap) {
+      const int sample = 4 * symbol + offset + tap + span;
+      if (sample < 0 || sample >= static_cast<int>(wave_i.size())) continue;
+      const double pulse = pzl::rrc_pulse(tap / 4.0, 0.05);
+      wave_i[sample] += 600 * pulse * std::cos(angle);
+      wave_q[sample] += 600 * pulse * std::sin(angle);
+    }
+  }
+
+  pzl::Model model(8);
+  CorrectionLog log;
+  model.set_probe_hooks(&log);
+  const uint32_t writes[3][2] = {{0x04, 0x80000000u}, {0x08, tloop}, {0x00, 0x23u}};
+  for (const auto& write : writes) {
+    model.apb_write(carrier_reg(0, static_cast<int>(write[0])), write[1], 0xF);
+    model.cycle(false, 0, 0);
+  }
+  model.apb_write(kCommit, 1u, 0xF);
+  for (int cycle = 0; cycle < 100; ++cycle) model.cycle(false, 0, 0);
+  for (size_t sample = 0; sample < wave_i.size(); ++sample) {
+    const int64_t i = std::min<int64_t>(2047, std::max<int64_t>(-2048, std::llround(wave_i[sample])));
+    const int64_t q = std::min<int64_t>(2047, std::max<int64_t>(-2048, std::llround(wave_q[sample])));
+    model.cycle(true, static_cast<uint32_t>((i & 0xFFF) | ((q & 0xFFF) << 12)), 0);
+    for (int slot = 1; slot < 8; ++slot) model.cycle(true, 0, static_cast<uint32_t>(slot));
+  }
+  if (spread != nullptr) *spread = log.spread();
+  return log.values;
+}
+
+void test_hop_through_model() {
+  const int64_t hop = int64_t{256} << 19;
+  std::vector<int> hopped;
+  std::string detail;
+  bool values_ok = true;
+  int widest = -1;
+  double widest_spread = 0.0;
+  for (int offset = 0; offset < 4; ++offset) {
+    double spread = 0.0;
+    const std::vector<int64_t> values = hop_corrections(offset, 0x80000000u, &spread);
+    if (spread > widest_spread) {
+      widest = offset;
+      widest_spread = spread;
+    }
+    std::vector<int> flagged;
+    for (size_t index = 0; index < values.size(); ++index) {
+      if (values[index] == hop) flagged.push_back(static_cast<int>(index) + 1);
+      else if (values[index] != 0) values_ok = false;
+    }
+    detail += text("offset %.0f: on-time spread %.2f, %.0f", offset, spread, values.size()) +
+              text(" corrections, %.0f with h", flagged.size()) +
+              (flagged.empty() ? "" : text(" from symbol %.0f", flagged[0])) + ". ";
+    const bool eight = flagged.size() == 8 && flagged.front() == 512 && flagged.back() == 519;
+    if (eight) hopped.push_back(offset);
+    if (!eight && !flagged.empty()) values_ok = false;
+  }
+  check(values_ok && hopped.size() == 1 && hopped[0] == widest,
+        "only the sample offset with the widest on-time power spread hops, at symbol 512 with eight corrections of "
+        "G 2^19, and never again",
+        detail);
+
+  bool disabled = true;
+  for (int offset : hopped) {
+    for (int64_t value : hop_corrections(offset, 0x00000000u)) disabled = disabled && value == 0;
+  }
+  check(disabled && !hopped.empty(), "the same carriers with HOP_EN = 0 never hop");
+}
+
 // timing detector normalizers against the exact functions
 
 void test_normalizers() {
@@ -1501,6 +1608,7 @@ const SelfTest kSelfTests[] = {
     {"timing_loop", test_timing_loop},
     {"timing_lock", test_timing_lock},
     {"half_symbol_hop", test_half_symbol_hop},
+    {"hop_through_model", test_hop_through_model},
     {"normalizers", test_normalizers},
     {"ring", test_ring},
     {"demap_metrics", test_demap_metrics},
