@@ -282,7 +282,17 @@ a rule of :doc:`interface` written out as expected values.
        acquisition
    * - Frequency detector
      - A QPSK symbol pair at ``A_NOM`` turning by ``f`` gives
-       ``2^11 sin(2 pi f)`` within 2 LSB
+       ``2^11 sin(2 pi f)`` within 2 LSB, also when the pair crosses a
+       decision boundary. For every modulation and random ``w`` away from
+       the fold lines, ``fd`` is within ``1 + |w| / 2^14`` of ``|w|`` times
+       the sine of the angle of ``w`` from the nearest grid point found
+       with ``atan2``, and ``w = 0`` gives 0
+   * - Frequency limit
+     - ``f_A`` equals ``freq + t_F`` clipped to ``[-2^27, 2^27 - 1]`` in
+       exact arithmetic for random ``freq``, ``fd`` and ``CACQ`` while the
+       detector drives, and ``freq`` otherwise. Through the model, a silent
+       carrier forced to ``freq`` = ``2^28`` is limited in acquisition
+       without lock and keeps it in tracking or with lock
    * - Acquisition
      - A noiseless QPSK carrier turning by 0.006, -0.012 and 0.02 turn per
        symbol with the reset ``CACQ`` ends with ``FREQ`` within 1% of the
@@ -294,6 +304,18 @@ a rule of :doc:`interface` written out as expected values.
        within 1 LSB of ``sat_16(A_NOM^2 x / max(|x|^2, R))`` over 300,000
        log-uniform inputs, full scale and seven ``RHO_MIN`` values. A zero
        input gives 0
+   * - Half-symbol hop
+     - The hop flag of every symbol equals a reference that keeps the powers
+       of a whole window, for random levels, spreads and lock. A spread
+       on-time power against a steady mid power hops at symbols 512, 768
+       and 1024 for eight symbols each, and a locked or silent carrier or
+       one with the spread on the mid interpolants never hops. With
+       ``HOP_EN`` = 0 the same input never hops and leaves the same window
+       state. Through the model, a noiseless QPSK carrier at 4 samples per
+       symbol and roll-off 0.05 with zero loop gains is started at each of
+       the four sample offsets. Only the offset whose on-time power spreads
+       most hops, with corrections of exactly ``G 2^19`` for symbols 512 to
+       519 and 0 for every other symbol, and none hops with ``HOP_EN`` = 0
    * - Ring-ratio unit
      - ``RING`` 0x2DA gives 0x53D6_486E_1967. For all 2048 values, ``R1``,
        ``R2`` and ``1 / (2 - k_a)`` are within 1 LSB of a floating-point
@@ -312,12 +334,22 @@ a rule of :doc:`interface` written out as expected values.
      - A run with a flush every 64 cycles gives the same beats as a run
        without
    * - Registers and input
-     - Reset values (among them ``TLOCK`` 0x000B2040, ``CLOCK``
-       0x00083050, ``CLOOP`` 0x0DA806C4 and ``CACQ`` 0x00890A80), unmapped
-       addresses, strobes, read-only and counter
-       writes, masks, direct apply at ``t + 2``, refused shadow and
+     - Reset values (among them ``TLOOP`` 0x8FC3058F, ``TLOCK``
+       0x000A807A, ``CLOCK`` 0x00083050, ``CLOOP`` 0x0DA806C4 and ``CACQ``
+       0x00890A80), unmapped addresses, strobes, read-only and counter
+       writes, masks (``HOP_EN`` kept in ``TLOOP`` bit 31), direct apply at
+       ``t + 2``, refused shadow and
        coefficient writes, gap and slot-error counting, write-1-to-clear,
        resync stop and realignment
+
+``make -C dv/model valgrind`` (test ``unit-model-valgrind``) runs the whole
+self-test and the ``random_mixed`` stream of the small build through
+``pzl_model_main`` under ``valgrind --error-exitcode=1 --leak-check=full``.
+The model is compiled at ``-O1`` for this run, because an uninitialized read
+in the 8-PSK and 16-APSK metrics, since fixed, showed only at that level. The
+self-test runs as two processes in parallel, split with its ``--only`` and
+``--except`` options, which keeps the test below two minutes on a loaded
+machine. A missing ``valgrind`` fails the test.
 
 Stimulus generator
 ------------------

@@ -38,6 +38,7 @@ constexpr int kEventDelay = 2;
 constexpr int64_t kCountMask = 0xFF;
 constexpr int64_t kGainOne = 0x8000;
 constexpr int64_t kUnitTime = int64_t{1} << 30;
+constexpr int64_t kFrequencyLimit = int64_t{1} << 27;
 
 // global register offsets
 constexpr int kRegId = 0x000;
@@ -82,6 +83,7 @@ constexpr uint32_t kCfgMask = 0x000000FFu;
 constexpr int kCfgSetLsb = 5;
 constexpr uint32_t kCfgSetBits = 7u << kCfgSetLsb;
 constexpr uint32_t kGainMask = 0x1FFF1FFFu;
+constexpr uint32_t kTloopMask = 0x9FFF1FFFu;
 constexpr uint32_t kCacqMask = 0x00FF1FFFu;
 constexpr uint32_t kTpullMask = 0x00FFFFFFu;
 constexpr uint32_t kRingMask = 0x000007FFu;
@@ -97,7 +99,7 @@ constexpr uint32_t kStepReset = 0x80000000u;
 constexpr uint32_t kTpullReset = 0x00418937u;
 constexpr uint32_t kRingReset = 0x000002DAu;
 constexpr uint32_t kAgcReset = 0x000702ACu;
-constexpr uint32_t kTloopReset = 0x0FC3058Fu;
+constexpr uint32_t kTloopReset = 0x8FC3058Fu;
 constexpr uint32_t kTlockReset = 0x000A807Au;
 constexpr uint32_t kRhoMinReset = 0x00000400u;
 constexpr uint32_t kCloopReset = 0x0DA806C4u;
@@ -210,7 +212,7 @@ struct LoopOutput {
 };
 
 int64_t step_ratio(uint32_t step);
-LoopOutput timing_loop(int64_t error, uint32_t tloop, uint32_t tpull, int64_t ratio, int64_t integrator);
+LoopOutput timing_loop(int64_t error, uint32_t tloop, uint32_t tpull, int64_t ratio, int64_t integrator, bool hop);
 
 struct InterpCarrier {
   int64_t time = 0;
@@ -234,6 +236,11 @@ struct TedCarrier {
   int64_t deviation = 0;
   int64_t age = 0;
   bool lock = false;
+  int64_t hop_reference = 0;
+  int64_t hop_sum = 0;
+  int64_t hop_difference = 0;
+  int64_t hop_position = 0;
+  int64_t hop_remaining = 0;
 };
 
 struct CprCarrier {
@@ -245,7 +252,13 @@ struct CprCarrier {
   int64_t count = 0;
   int64_t prev_i = 0;
   int64_t prev_q = 0;
-  int64_t fd = 0;
+  int64_t w_i = 0;
+  int64_t w_q = 0;
+};
+
+struct Differential {
+  int64_t i = 0;
+  int64_t q = 0;
 };
 
 struct Decision {
@@ -288,10 +301,13 @@ int64_t agc_scale(int64_t sample, int64_t gain);
 int64_t farrow_sample(int64_t a, int64_t b, int64_t c, int64_t d, int64_t mu);
 void phase_sin_cos(uint32_t phase, int64_t* sine, int64_t* cosine);
 Decision cpr_decide(int mod, int64_t z_i, int64_t z_q, int64_t ring_sum, bool acquiring);
-int64_t frequency_detector(int64_t y_i, int64_t y_q, int64_t prev_i, int64_t prev_q);
+Differential differential_product(int64_t y_i, int64_t y_q, int64_t prev_i, int64_t prev_q);
+int64_t frequency_detector(int mod, const Differential& w);
+int64_t frequency_start(int64_t freq, int64_t fd, uint32_t cacq, bool driving);
 Scale estimate_scale(int64_t m2, int64_t m4, int floor_bits, int64_t apsk_gain);
 uint64_t ring_constants(uint32_t ring);
 void timing_lock(TedCarrier* ted, int64_t i, int64_t q, uint32_t tlock);
+bool half_symbol_hop(TedCarrier* ted, int64_t on_i, int64_t on_q, int64_t mid_i, int64_t mid_q, bool enable);
 Normalized normalize_cordic(int64_t i, int64_t q);
 Normalized normalize_reciprocal(int64_t i, int64_t q, uint32_t rho_min);
 void demap_metrics(int mod, int64_t z_i, int64_t z_q, uint64_t apsk, int64_t amplitude, int64_t pairs,

@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cmath>
+#include <cstdlib>
 #include <initializer_list>
 
 #include "pzl_model_core.h"
@@ -169,7 +170,7 @@ void Model::interp_stage(Token token) {
 
 int64_t step_ratio(uint32_t step) { return (static_cast<int64_t>(step) + (int64_t{1} << 22)) >> 23; }
 
-LoopOutput timing_loop(int64_t error, uint32_t tloop, uint32_t tpull, int64_t ratio, int64_t integrator) {
+LoopOutput timing_loop(int64_t error, uint32_t tloop, uint32_t tpull, int64_t ratio, int64_t integrator, bool hop) {
   const int64_t kp = static_cast<int64_t>(tloop & 0xFF) * ratio;
   const int kp_shift = static_cast<int>((tloop >> 8) & 0x1F);
   const int64_t ki = static_cast<int64_t>((tloop >> 16) & 0xFF) * ratio;
@@ -181,7 +182,7 @@ LoopOutput timing_loop(int64_t error, uint32_t tloop, uint32_t tpull, int64_t ra
   const int64_t range = static_cast<int64_t>(tpull) * 32;
 
   LoopOutput output;
-  output.correction = sat(proportional + floor_shift(integrator, 5), 32);
+  output.correction = sat(proportional + floor_shift(integrator, 5) + (hop ? ratio << 19 : 0), 32);
   output.integrator = std::min(std::max(integrator + increment, -range), range);
   return output;
 }
@@ -266,6 +267,26 @@ void timing_lock(TedCarrier* ted, int64_t i, int64_t q, uint32_t tlock) {
   ted->lock = ted->lock ? !fall : rise;
 }
 
+// spread of the on-time against the mid power over windows of 256 symbols, with the lock before the symbol
+bool half_symbol_hop(TedCarrier* ted, int64_t on_i, int64_t on_q, int64_t mid_i, int64_t mid_q, bool enable) {
+  const int64_t on_power = (on_i * on_i + on_q * on_q) >> 16;
+  const int64_t mid_power = (mid_i * mid_i + mid_q * mid_q) >> 16;
+  const int64_t on_spread = std::min<int64_t>(std::abs(on_power - ted->hop_reference), 65535);
+  const int64_t mid_spread = std::min<int64_t>(std::abs(mid_power - ted->hop_reference), 65535);
+  const int64_t sum = ted->hop_sum + on_power;
+  const int64_t difference = ted->hop_difference + on_spread - mid_spread;
+  const bool end = ((ted->hop_position + 1) & 0xFF) == 0;
+  const bool hop = end && enable && !ted->lock && ted->hop_reference >= 8 && difference > ted->hop_reference * 16;
+  const bool active = hop || ted->hop_remaining > 0;
+
+  ted->hop_position = (ted->hop_position + 1) & 0xFF;
+  ted->hop_reference = end ? sum >> 8 : ted->hop_reference;
+  ted->hop_sum = end ? 0 : sum;
+  ted->hop_difference = end ? 0 : difference;
+  ted->hop_remaining = hop ? 7 : std::max<int64_t>(ted->hop_remaining - 1, 0);
+  return active;
+}
+
 void Model::ted_stage(Token token) {
   CarrierState& state = carriers_[token.carrier];
   TedCarrier& ted = state.ted;
@@ -302,6 +323,11 @@ void Model::ted_stage(Token token) {
     ted.deviation = 0;
     ted.age = 0;
     ted.lock = false;
+    ted.hop_reference = 0;
+    ted.hop_sum = 0;
+    ted.hop_difference = 0;
+    ted.hop_position = 0;
+    ted.hop_remaining = 0;
     ted.awaiting_first = false;
   }
 
@@ -326,8 +352,12 @@ void Model::ted_stage(Token token) {
   ted.previous_i = normalized.i;
   ted.previous_q = normalized.q;
 
+  // half-symbol hop, before the lock update
+  const bool hop = half_symbol_hop(&ted, token.i, token.q, ted.mid_i, ted.mid_q, (tloop >> 31) != 0);
+
   // loop filter
-  const LoopOutput loop = timing_loop(error, tloop, tpull, step_ratio(state.ted_active.step), ted.integrator);
+  const LoopOutput loop =
+      timing_loop(error, tloop, tpull, step_ratio(state.ted_active.step), ted.integrator, hop);
   ted.integrator = loop.integrator;
   push_correction(token.carrier, loop.correction, (token.count + l_t_) & kCountMask,
                   now_ - kTedSampleDelay + kTedCorrLatency + 1);
@@ -443,8 +473,44 @@ Decision cpr_decide(int mod, int64_t z_i, int64_t z_q, int64_t ring_sum, bool ac
   return decision;
 }
 
-int64_t frequency_detector(int64_t y_i, int64_t y_q, int64_t prev_i, int64_t prev_q) {
-  return sat(floor_shift(y_q * prev_i, 16) - floor_shift(y_i * prev_q, 16), 18);
+Differential differential_product(int64_t y_i, int64_t y_q, int64_t prev_i, int64_t prev_q) {
+  Differential w;
+  w.i = sat(floor_shift(y_i * prev_i, 16) + floor_shift(y_q * prev_q, 16), 18);
+  w.q = sat(floor_shift(y_q * prev_i, 16) - floor_shift(y_i * prev_q, 16), 18);
+  return w;
+}
+
+// phase of w against the nearest point of the sector grid of the modulation
+int64_t frequency_detector(int mod, const Differential& w) {
+  const int64_t s_i = sign_of(w.i);
+  const int64_t s_q = sign_of(w.q);
+  const int64_t a_i = s_i * w.i;
+  const int64_t a_q = s_q * w.q;
+  const int64_t larger = std::max(a_i, a_q);
+  const int64_t smaller = std::min(a_i, a_q);
+  const bool h = a_i >= a_q;
+  auto sector = [&](int64_t k) { return 256 * smaller >= k * larger; };
+
+  int64_t c = h ? 16384 : 0;
+  int64_t s = h ? 0 : 16384;
+  if (mod == kModBpsk) {
+    c = 16384;
+    s = 0;
+  } else if (mod == kMod8psk && sector(106)) {
+    c = 11585;
+    s = 11585;
+  } else if (mod == kMod16apsk && sector(69)) {
+    c = h ? 14189 : 8192;
+    s = h ? 8192 : 14189;
+  }
+  return sat(floor_shift(s_i * s_q * (a_q * c - a_i * s), 14), 18);
+}
+
+int64_t frequency_start(int64_t freq, int64_t fd, uint32_t cacq, bool driving) {
+  const int64_t current = static_cast<int32_t>(wrap32(freq));
+  if (!driving) return current;
+  const int64_t term = floor_shift(fd * static_cast<int64_t>(cacq & 0xFF) * 4096, static_cast<int>((cacq >> 8) & 0x1F));
+  return std::min(std::max(current + term, -kFrequencyLimit), kFrequencyLimit - 1);
 }
 
 void Model::cpr_stage(Token token) {
@@ -465,7 +531,6 @@ void Model::cpr_stage(Token token) {
   const uint32_t cloop = state.cpr_active.cloop;
   const uint32_t cacq = state.cpr_active.cacq;
   const uint32_t fll_mant = cacq & 0xFF;
-  const int fll_shift = static_cast<int>((cacq >> 8) & 0x1F);
   const int dwell = static_cast<int>((cacq >> 16) & 0xF);
   const int loss = static_cast<int>((cacq >> 20) & 0xF);
   const bool acq = cpr.acq;
@@ -482,13 +547,19 @@ void Model::cpr_stage(Token token) {
   const uint64_t apsk = state.cpr_active.apsk;
   const int64_t ring_sum = static_cast<int64_t>((apsk & 0xFFFF) + ((apsk >> 16) & 0xFFFF));
   const Decision decision = cpr_decide(mod, z_i, z_q, ring_sum, acq);
-  const int64_t fd_stored = cpr.fd;
+  Differential stored;
+  stored.i = cpr.w_i;
+  stored.q = cpr.w_q;
+  const int64_t fd = frequency_detector(mod, stored);
   if (decision.frequency_used) {
-    cpr.fd = frequency_detector(decision.y_i, decision.y_q, cpr.prev_i, cpr.prev_q);
+    const Differential w = differential_product(decision.y_i, decision.y_q, cpr.prev_i, cpr.prev_q);
+    cpr.w_i = w.i;
+    cpr.w_q = w.q;
     cpr.prev_i = decision.y_i;
     cpr.prev_q = decision.y_q;
   } else {
-    cpr.fd = 0;
+    cpr.w_i = 0;
+    cpr.w_q = 0;
     cpr.prev_i = 0;
     cpr.prev_q = 0;
   }
@@ -507,10 +578,10 @@ void Model::cpr_stage(Token token) {
   }
 
   // loop filter
-  const int64_t frequency_term = acq && !lock ? floor_shift(fd_stored * fll_mant * 4096, fll_shift) : 0;
   const int64_t proportional = loop_term(decision.error, cloop & 0xFF, proportional_shift);
   const int64_t integral = loop_term(decision.error, (cloop >> 16) & 0xFF, integral_shift);
-  const uint32_t freq = wrap32(static_cast<int64_t>(wrap32(cpr.freq)) + frequency_term + integral);
+  const int64_t start = frequency_start(cpr.freq, fd, cacq, acq && !lock);
+  const uint32_t freq = wrap32(start + integral);
   cpr.freq = static_cast<int32_t>(freq);
   cpr.phase = wrap32(cpr.phase + proportional + static_cast<int64_t>(freq));
 

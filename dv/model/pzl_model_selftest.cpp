@@ -298,6 +298,13 @@ void test_registers() {
   check(h.read(carrier_reg(4, 0x14)) == 0x00890A80u, "CACQ reset value");
   check(h.read(0x028) == 0x000A807Au && h.read(0x02C) == 0x00083050u, "TLOCK and CLOCK reset values");
   check(h.read(carrier_reg(4, 0x10)) == 0x0DA806C4u, "CLOOP reset value");
+  check(h.read(carrier_reg(4, 0x08)) == 0x8FC3058Fu, "TLOOP reset value with HOP_EN set");
+  h.write(carrier_reg(5, 0x08), 0xFFFFFFFFu);
+  h.idle(1);
+  h.write(carrier_reg(5, 0x10), 0xFFFFFFFFu);
+  h.idle(1);
+  check(h.read(carrier_reg(5, 0x08)) == 0x9FFF1FFFu && h.read(carrier_reg(5, 0x10)) == 0x1FFF1FFFu,
+        "TLOOP keeps HOP_EN in bit 31, CLOOP reserved bits read zero");
   h.write(carrier_reg(1, 0x00), 0xFFFFFFFFu);
   h.idle(1);
   check(h.read(carrier_reg(1, 0x00)) == 0xFFu, "CFG masked to [7:0]");
@@ -716,18 +723,22 @@ void test_zero_carrier() {
 
 // frequency detector gain and the pull-in of a rotating carrier
 
+int64_t qpsk_detector(double previous_angle, double angle) {
+  const pzl::Decision previous = pzl::cpr_decide(pzl::kModQpsk, std::llround(8192 * std::cos(previous_angle)),
+                                                 std::llround(8192 * std::sin(previous_angle)), 0, true);
+  const pzl::Decision current = pzl::cpr_decide(pzl::kModQpsk, std::llround(8192 * std::cos(angle)),
+                                                std::llround(8192 * std::sin(angle)), 0, true);
+  return pzl::frequency_detector(pzl::kModQpsk,
+                                 pzl::differential_product(current.y_i, current.y_q, previous.y_i, previous.y_q));
+}
+
 void test_frequency_detector() {
   const double pi = std::acos(-1.0);
   bool gain = true;
   std::string detail;
   for (double f : {-0.02, -0.005, 0.001, 0.004, 0.01, 0.03}) {
     for (double start : {0.3, 1.1, 2.0}) {
-      const double now = start + 2 * pi * f;
-      const pzl::Decision previous =
-          pzl::cpr_decide(pzl::kModQpsk, std::llround(8192 * std::cos(start)), std::llround(8192 * std::sin(start)), 0, true);
-      const pzl::Decision current =
-          pzl::cpr_decide(pzl::kModQpsk, std::llround(8192 * std::cos(now)), std::llround(8192 * std::sin(now)), 0, true);
-      const int64_t fd = pzl::frequency_detector(current.y_i, current.y_q, previous.y_i, previous.y_q);
+      const int64_t fd = qpsk_detector(start, start + 2 * pi * f);
       if (std::fabs(fd - 2048 * std::sin(2 * pi * f)) > 2.0) {
         gain = false;
         detail += text("f %.3f fd %.0f expected %.1f ", f, fd, 2048 * std::sin(2 * pi * f));
@@ -735,6 +746,60 @@ void test_frequency_detector() {
     }
   }
   check(gain, "qpsk frequency detector is 2^11 sin(2 pi f) at A_NOM", detail);
+
+  // pairs that cross a decision boundary keep the full slope
+  bool crossing = true;
+  detail.clear();
+  for (double f : {-0.03, -0.01, 0.004, 0.02}) {
+    for (double boundary : {0.0, 0.5 * pi, pi, 1.5 * pi}) {
+      const int64_t fd = qpsk_detector(boundary - pi * f, boundary + pi * f);
+      if (std::fabs(fd - 2048 * std::sin(2 * pi * f)) > 2.0) {
+        crossing = false;
+        detail += text("f %.3f fd %.0f expected %.1f ", f, fd, 2048 * std::sin(2 * pi * f));
+      }
+    }
+  }
+  check(crossing, "qpsk frequency detector across a decision boundary is 2^11 sin(2 pi f)", detail);
+
+  // fold of w on the grid of each modulation against atan2, away from the fold lines
+  std::mt19937_64 random(29);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  const struct {
+    int mod;
+    double grid;
+    const char* name;
+  } grids[4] = {{pzl::kModBpsk, pi, "bpsk"}, {pzl::kModQpsk, pi / 2, "qpsk"}, {pzl::kMod8psk, pi / 4, "8psk"},
+                {pzl::kMod16apsk, pi / 6, "16apsk"}};
+  for (const auto& grid : grids) {
+    bool folded = true;
+    int compared = 0;
+    double worst = 0.0;
+    for (int trial = 0; trial < 100000; ++trial) {
+      const double magnitude = 4.0 + 131000.0 * unit(random);
+      const double angle = 2.0 * pi * unit(random);
+      const int64_t w_i = std::llround(magnitude * std::cos(angle));
+      const int64_t w_q = std::llround(magnitude * std::sin(angle));
+      if (std::max(std::abs(w_i), std::abs(w_q)) > 131071) continue;
+      const double exact_angle = std::atan2(static_cast<double>(w_q), static_cast<double>(w_i));
+      const double point = std::round(exact_angle / grid.grid) * grid.grid;
+      const double offset = exact_angle - point;
+      if (std::fabs(offset) > 0.5 * grid.grid - 0.01) continue;
+      pzl::Differential w;
+      w.i = w_i;
+      w.q = w_q;
+      const double length = std::hypot(static_cast<double>(w_i), static_cast<double>(w_q));
+      const double error = std::fabs(pzl::frequency_detector(grid.mod, w) - length * std::sin(offset));
+      worst = std::max(worst, error);
+
+      // the floor, and half an LSB in each of the two grid constants
+      folded = folded && error <= 1.0 + length / 16384.0;
+      ++compared;
+    }
+    pzl::Differential zero;
+    folded = folded && pzl::frequency_detector(grid.mod, zero) == 0;
+    check(folded && compared > 50000, std::string(grid.name) + " frequency detector is |w| sin of w against the grid",
+          text("%.0f pairs, worst %.2f", compared, worst));
+  }
 }
 
 struct Rotation {
@@ -846,6 +911,81 @@ Exact floor_divide(Exact numerator, Exact denominator) {
 
 Exact clamp(Exact value, Exact low, Exact high) { return std::min(high, std::max(low, value)); }
 
+// frequency start f_A against exact arithmetic, and the limit through the whole model
+
+class ForcedFrequency : public pzl::ProbeHooks {
+ public:
+  ForcedFrequency(int64_t freq, bool acq, bool lock) : freq_(freq), acq_(acq), lock_(lock) {}
+  void interp(int, const pzl::Token&, pzl::InterpCarrier*) override {}
+  void cpr(int carrier, const pzl::Token&, pzl::CprCarrier* cpr) override {
+    if (carrier != 0) return;
+    if (symbols == kStart) {
+      cpr->freq = freq_;
+      cpr->acq = acq_;
+      cpr->lock = lock_;
+      cpr->lock_metric = lock_ ? 1 << 16 : 0;
+      cpr->count = 0;
+    }
+    if (symbols == kStart + 1) after = cpr->freq;
+    ++symbols;
+  }
+  static constexpr int kStart = 50;
+  int symbols = 0;
+  int64_t after = 0;
+
+ private:
+  int64_t freq_;
+  bool acq_;
+  bool lock_;
+};
+
+int64_t forced_frequency(int64_t freq, bool acq, bool lock) {
+  pzl::Model model(8);
+  ForcedFrequency hooks(freq, acq, lock);
+  model.set_probe_hooks(&hooks);
+  model.apb_write(carrier_reg(0, 0x00), 0x23u, 0xF);
+  model.cycle(false, 0, 0);
+  model.apb_write(kCommit, 1u, 0xF);
+  for (int cycle = 0; cycle < 100; ++cycle) model.cycle(false, 0, 0);
+  for (int cycle = 0; cycle < 8 * 4 * 80; ++cycle) model.cycle(true, 0, static_cast<uint32_t>(cycle % 8));
+  return hooks.symbols > ForcedFrequency::kStart + 1 ? hooks.after : -1;
+}
+
+void test_frequency_limit() {
+  std::mt19937_64 random(31);
+  std::uniform_int_distribution<uint32_t> word(0, 0xFFFFFFFFu);
+  std::uniform_int_distribution<int64_t> detector(-(1 << 17), (1 << 17) - 1);
+  bool exact = true;
+  bool limited = false;
+  std::string detail;
+  for (int trial = 0; trial < 400000; ++trial) {
+    const int64_t freq = static_cast<int32_t>(word(random)) >> (trial % 8);
+    const int64_t fd = trial % 5 == 0 ? detector(random) >> 8 : detector(random);
+    const uint32_t cacq = word(random) & 0x00FF1FFFu;
+    const bool driving = trial % 4 != 0;
+    const Exact term = floor_divide(Exact{fd} * (cacq & 0xFF) * 4096, Exact{1} << ((cacq >> 8) & 0x1F));
+    const Exact expected = driving ? clamp(Exact{freq} + term, -(Exact{1} << 27), (Exact{1} << 27) - 1) : Exact{freq};
+    if (pzl::frequency_start(freq, fd, cacq, driving) != expected) {
+      if (exact) detail = text("freq %.0f fd %.0f CACQ %.0f", freq, fd, cacq);
+      exact = false;
+    }
+    if (driving && (expected == -(Exact{1} << 27) || expected == (Exact{1} << 27) - 1)) limited = true;
+  }
+  check(exact && limited, "f_A is freq + t_F limited to [-2^27, 2^27) while acquiring without lock", detail);
+
+  // a silent carrier has fd = 0 and e = 0, so only the limit can move freq
+  const int64_t far = int64_t{1} << 28;
+  const int64_t acquiring = forced_frequency(far, true, false);
+  const int64_t negative = forced_frequency(-far, true, false);
+  const int64_t inside = forced_frequency((int64_t{1} << 27) - 5, true, false);
+  const int64_t tracking = forced_frequency(far, false, false);
+  const int64_t locked = forced_frequency(far, true, true);
+  check(acquiring == (int64_t{1} << 27) - 1 && negative == -(int64_t{1} << 27) && inside == (int64_t{1} << 27) - 5 &&
+            tracking == far && locked == far,
+        "freq of 2^28 is limited in acquisition without lock and kept in tracking or with lock",
+        text("%.0f %.0f %.0f ", acquiring, negative, inside) + text("%.0f %.0f", tracking, locked));
+}
+
 void test_timing_loop() {
   const uint32_t steps[5] = {0x80000000u, 0xFFFFFFFFu, 0x40000000u, 1181116006u, 0x5C000000u};
   const int64_t ratios[5] = {256, 512, 128, 141, 184};
@@ -878,18 +1018,19 @@ void test_timing_loop() {
     const Exact increment =
         clamp(floor_divide(Exact{error} * ki_mant * ratio * 128 + (Exact{1} << ki_shift), Exact{1} << (ki_shift + 1)),
               -(Exact{1} << 30), (Exact{1} << 30) - 1);
-    const Exact correction =
-        clamp(proportional + floor_divide(integrator, 32), -(Exact{1} << 31), (Exact{1} << 31) - 1);
+    const bool hop = trial % 3 == 0;
+    const Exact correction = clamp(proportional + floor_divide(integrator, 32) + (hop ? ratio * 524288 : 0),
+                                   -(Exact{1} << 31), (Exact{1} << 31) - 1);
     const Exact next = clamp(integrator + increment, -range, range);
 
-    const pzl::LoopOutput loop = pzl::timing_loop(error, tloop, tpull, ratio, integrator);
+    const pzl::LoopOutput loop = pzl::timing_loop(error, tloop, tpull, ratio, integrator, hop);
     if (loop.correction != correction || loop.integrator != next) {
       if (exact) detail = text("u %.0f TLOOP %.0f G %.0f", error, tloop, ratio);
       exact = false;
     }
 
     // at G = 256 the filter is the unscaled one with prop = floor(u KP_MANT 2^(9 - KP_SHIFT))
-    if (ratio == 256) {
+    if (ratio == 256 && !hop) {
       const Exact old_proportional = clamp(floor_divide(Exact{error} * kp_mant * 512, Exact{1} << kp_shift),
                                            -(Exact{1} << 31), (Exact{1} << 31) - 1);
       if (loop.correction != clamp(old_proportional + floor_divide(integrator, 32), -(Exact{1} << 31),
@@ -898,7 +1039,8 @@ void test_timing_loop() {
       }
     }
   }
-  check(exact, "timing loop with kp = KP_MANT G and ki = KI_MANT G matches exact arithmetic", detail);
+  check(exact, "timing loop with kp = KP_MANT G, ki = KI_MANT G and the hop term G 2^19 matches exact arithmetic",
+        detail);
   check(unscaled, "timing loop at G = 256 equals the unscaled filter");
 }
 
@@ -991,6 +1133,219 @@ void test_timing_lock() {
     if (silent.lock || gaussian.lock) quiet = false;
   }
   check(quiet, "zero input with TLOCK = 0 and Gaussian power at the reset TLOCK never lock");
+}
+
+// half-symbol hop against a window-by-window reference
+
+struct HopReference {
+  std::vector<uint64_t> on;
+  std::vector<uint64_t> mid;
+  uint64_t reference = 0;
+  int remaining = 0;
+
+  // h of one symbol, from the powers kept for the whole window
+  bool update(int64_t on_i, int64_t on_q, int64_t mid_i, int64_t mid_q, bool lock) {
+    on.push_back(static_cast<uint64_t>(on_i * on_i + on_q * on_q) / 65536);
+    mid.push_back(static_cast<uint64_t>(mid_i * mid_i + mid_q * mid_q) / 65536);
+    bool hop = false;
+    if (on.size() == 256) {
+      long long difference = 0;
+      uint64_t sum = 0;
+      for (size_t index = 0; index < 256; ++index) {
+        const long long r = static_cast<long long>(reference);
+        difference += std::min(std::llabs(static_cast<long long>(on[index]) - r), 65535LL);
+        difference -= std::min(std::llabs(static_cast<long long>(mid[index]) - r), 65535LL);
+        sum += on[index];
+      }
+      hop = !lock && reference >= 8 && difference > static_cast<long long>(16 * reference);
+      reference = sum / 256;
+      on.clear();
+      mid.clear();
+    }
+    const bool active = hop || remaining > 0;
+    remaining = hop ? 7 : std::max(remaining - 1, 0);
+    return active;
+  }
+};
+
+void test_half_symbol_hop() {
+  std::mt19937_64 random(23);
+  std::normal_distribution<double> noise(0.0, 1.0);
+  std::uniform_int_distribution<int> coin(0, 99);
+
+  // random levels, spreads and lock, symbol by symbol
+  bool same = true;
+  int hops = 0;
+  std::string detail;
+  for (int run = 0; run < 60 && same; ++run) {
+    pzl::TedCarrier ted;
+    HopReference reference;
+    const double level = std::ldexp(1.0, 6 + run % 10);
+    const double on_spread = (run % 5) * 0.25;
+    const double mid_spread = ((run / 5) % 5) * 0.25;
+    const int lock_percent = run % 3 == 0 ? 0 : 10 * (run % 7);
+    for (int symbol = 0; symbol < 3000; ++symbol) {
+      auto rail = [&](double spread) {
+        return std::min<int64_t>(32767, std::max<int64_t>(-32768, std::llround(level * (1.0 + spread * noise(random)))));
+      };
+      const int64_t on_i = rail(on_spread);
+      const int64_t on_q = rail(on_spread);
+      const int64_t mid_i = rail(mid_spread);
+      const int64_t mid_q = rail(mid_spread);
+      ted.lock = coin(random) < lock_percent;
+      const bool expected = reference.update(on_i, on_q, mid_i, mid_q, ted.lock);
+      if (pzl::half_symbol_hop(&ted, on_i, on_q, mid_i, mid_q, true) != expected) {
+        detail = text("run %.0f symbol %.0f", run, symbol);
+        same = false;
+        break;
+      }
+      if (expected && ted.hop_remaining == 7) ++hops;
+    }
+  }
+  check(same && hops > 20, "half-symbol hop flag follows the window rule for random levels, spreads and lock",
+        text("%.0f hops", hops) + (detail.empty() ? "" : ", " + detail));
+
+  // spread on-time and steady mid power: the first decision at symbol 512, eight symbols with h
+  pzl::TedCarrier ted;
+  pzl::TedCarrier disabled;
+  std::vector<int> flagged;
+  bool same_state = true;
+  bool never = true;
+  for (int symbol = 1; symbol <= 1100; ++symbol) {
+    const int64_t on = std::llround(8192 * (1.0 + 0.5 * noise(random)));
+    if (pzl::half_symbol_hop(&ted, on, 0, 8192, 0, true)) flagged.push_back(symbol);
+    never = never && !pzl::half_symbol_hop(&disabled, on, 0, 8192, 0, false);
+    same_state = same_state && disabled.hop_reference == ted.hop_reference && disabled.hop_sum == ted.hop_sum &&
+                 disabled.hop_difference == ted.hop_difference && disabled.hop_position == ted.hop_position &&
+                 disabled.hop_remaining == 0;
+  }
+  const std::vector<int> expected = {512, 513, 514, 515, 516, 517, 518, 519, 768, 769, 770, 771, 772, 773, 774, 775,
+                                     1024, 1025, 1026, 1027, 1028, 1029, 1030, 1031};
+  check(flagged == expected, "spread on-time power hops at symbols 512, 768 and 1024 for eight symbols each",
+        text("%.0f flagged symbols", flagged.size()));
+  check(never && same_state, "HOP_EN = 0 never hops and updates the window state as with HOP_EN = 1");
+
+  // no hop while locked, for a silent carrier, or when the mid power spreads more
+  pzl::TedCarrier locked;
+  pzl::TedCarrier silent;
+  pzl::TedCarrier centred;
+  bool quiet = true;
+  for (int symbol = 0; symbol < 3000; ++symbol) {
+    const int64_t on = std::llround(8192 * (1.0 + 0.5 * noise(random)));
+    const int64_t mid = std::llround(8192 * (1.0 + 0.5 * noise(random)));
+    locked.lock = true;
+    quiet = quiet && !pzl::half_symbol_hop(&locked, on, 0, 8192, 0, true);
+    quiet = quiet && !pzl::half_symbol_hop(&silent, 0, 0, 0, 0, true);
+    quiet = quiet && !pzl::half_symbol_hop(&centred, 8192, 0, mid, 0, true);
+  }
+  check(quiet, "no hop with LOCK set, with zero input or with the spread on the mid interpolants");
+}
+
+// hop through the whole model: QPSK at 4 samples per symbol with the gains at 0, so that every correction is h G 2^19
+
+class CorrectionLog : public pzl::ProbeHooks {
+ public:
+  void interp(int carrier, const pzl::Token&, pzl::InterpCarrier* interp) override {
+    if (carrier != 0) return;
+    for (const pzl::Correction& correction : interp->queue) {
+      if (correction.visible > last_visible) {
+        values.push_back(correction.value);
+        last_visible = correction.visible;
+      }
+    }
+  }
+  void cpr(int carrier, const pzl::Token& token, pzl::CprCarrier*) override {
+    if (carrier == 0 && powers.size() < 500) powers.push_back(static_cast<double>(token.i * token.i + token.q * token.q));
+  }
+
+  // mean deviation of the on-time power over its mean, large when the on-time interpolants fall between symbols
+  double spread() const {
+    double mean = 0.0;
+    for (double power : powers) mean += power / powers.size();
+    double deviation = 0.0;
+    for (double power : powers) deviation += std::fabs(power - mean) / powers.size();
+    return deviation / mean;
+  }
+
+  int64_t last_visible = -1;
+  std::vector<int64_t> values;
+  std::vector<double> powers;
+};
+
+std::vector<int64_t> hop_corrections(int offset, uint32_t tloop, double* spread = nullptr) {
+  const double pi = std::acos(-1.0);
+  std::mt19937_64 random(37);
+  const int symbols = 1200;
+  const int span = 64;
+  std::vector<double> wave_i(4 * symbols + 2 * span, 0.0);
+  std::vector<double> wave_q(wave_i.size(), 0.0);
+  for (int symbol = 0; symbol < symbols; ++symbol) {
+    const double angle = pi / 4 + pi / 2 * static_cast<double>(random() % 4);
+    for (int tap = -span; tap <= span; ++tap) {
+      const int sample = 4 * symbol + offset + tap + span;
+      if (sample < 0 || sample >= static_cast<int>(wave_i.size())) continue;
+      const double pulse = pzl::rrc_pulse(tap / 4.0, 0.05);
+      wave_i[sample] += 600 * pulse * std::cos(angle);
+      wave_q[sample] += 600 * pulse * std::sin(angle);
+    }
+  }
+
+  pzl::Model model(8);
+  CorrectionLog log;
+  model.set_probe_hooks(&log);
+  const uint32_t writes[3][2] = {{0x04, 0x80000000u}, {0x08, tloop}, {0x00, 0x23u}};
+  for (const auto& write : writes) {
+    model.apb_write(carrier_reg(0, static_cast<int>(write[0])), write[1], 0xF);
+    model.cycle(false, 0, 0);
+  }
+  model.apb_write(kCommit, 1u, 0xF);
+  for (int cycle = 0; cycle < 100; ++cycle) model.cycle(false, 0, 0);
+  for (size_t sample = 0; sample < wave_i.size(); ++sample) {
+    const int64_t i = std::min<int64_t>(2047, std::max<int64_t>(-2048, std::llround(wave_i[sample])));
+    const int64_t q = std::min<int64_t>(2047, std::max<int64_t>(-2048, std::llround(wave_q[sample])));
+    model.cycle(true, static_cast<uint32_t>((i & 0xFFF) | ((q & 0xFFF) << 12)), 0);
+    for (int slot = 1; slot < 8; ++slot) model.cycle(true, 0, static_cast<uint32_t>(slot));
+  }
+  if (spread != nullptr) *spread = log.spread();
+  return log.values;
+}
+
+void test_hop_through_model() {
+  const int64_t hop = int64_t{256} << 19;
+  std::vector<int> hopped;
+  std::string detail;
+  bool values_ok = true;
+  int widest = -1;
+  double widest_spread = 0.0;
+  for (int offset = 0; offset < 4; ++offset) {
+    double spread = 0.0;
+    const std::vector<int64_t> values = hop_corrections(offset, 0x80000000u, &spread);
+    if (spread > widest_spread) {
+      widest = offset;
+      widest_spread = spread;
+    }
+    std::vector<int> flagged;
+    for (size_t index = 0; index < values.size(); ++index) {
+      if (values[index] == hop) flagged.push_back(static_cast<int>(index) + 1);
+      else if (values[index] != 0) values_ok = false;
+    }
+    detail += text("offset %.0f: on-time spread %.2f, %.0f", offset, spread, values.size()) +
+              text(" corrections, %.0f with h", flagged.size()) +
+              (flagged.empty() ? "" : text(" from symbol %.0f", flagged[0])) + ". ";
+    const bool eight = flagged.size() == 8 && flagged.front() == 512 && flagged.back() == 519;
+    if (eight) hopped.push_back(offset);
+    if (!eight && !flagged.empty()) values_ok = false;
+  }
+  check(values_ok && hopped.size() == 1 && hopped[0] == widest,
+        "only the sample offset with the widest on-time power spread hops, at symbol 512 with eight corrections of "
+        "G 2^19, and never again",
+        detail);
+
+  bool disabled = true;
+  for (int offset : hopped) {
+    for (int64_t value : hop_corrections(offset, 0x00000000u)) disabled = disabled && value == 0;
+  }
+  check(disabled && !hopped.empty(), "the same carriers with HOP_EN = 0 never hop");
 }
 
 // timing detector normalizers against the exact functions
@@ -1263,34 +1618,90 @@ void test_flush() {
         text("%.0f and %.0f beats", beats[0].size(), beats[1].size()));
 }
 
+struct SelfTest {
+  const char* name;
+  void (*run)();
+};
+
+const SelfTest kSelfTests[] = {
+    {"farrow", test_farrow},
+    {"fir", test_fir},
+    {"sine", test_sine},
+    {"small_pieces", test_small_pieces},
+    {"estimator", test_estimator},
+    {"averages", test_averages},
+    {"registers", test_registers},
+    {"commit", test_commit},
+    {"input", test_input},
+    {"output", test_output},
+    {"8psk_output", test_8psk_output},
+    {"cpr_decisions", test_cpr_decisions},
+    {"ring_decision", test_ring_decision},
+    {"weak_symbols", test_weak_symbols},
+    {"zero_carrier", test_zero_carrier},
+    {"frequency_detector", test_frequency_detector},
+    {"frequency_limit", test_frequency_limit},
+    {"pull_in", test_pull_in},
+    {"lock_drop", test_lock_drop},
+    {"timing_loop", test_timing_loop},
+    {"timing_lock", test_timing_lock},
+    {"half_symbol_hop", test_half_symbol_hop},
+    {"hop_through_model", test_hop_through_model},
+    {"normalizers", test_normalizers},
+    {"ring", test_ring},
+    {"demap_metrics", test_demap_metrics},
+    {"mark", test_mark},
+    {"flush", test_flush},
+};
+
+std::vector<std::string> split_names(const std::string& list) {
+  std::vector<std::string> names;
+  size_t begin = 0;
+  while (begin <= list.size()) {
+    const size_t end = std::min(list.find(',', begin), list.size());
+    if (end > begin) names.push_back(list.substr(begin, end - begin));
+    begin = end + 1;
+  }
+  return names;
+}
+
 }  // namespace
 
-int main() {
-  test_farrow();
-  test_fir();
-  test_sine();
-  test_small_pieces();
-  test_estimator();
-  test_averages();
-  test_registers();
-  test_commit();
-  test_input();
-  test_output();
-  test_8psk_output();
-  test_cpr_decisions();
-  test_ring_decision();
-  test_weak_symbols();
-  test_zero_carrier();
-  test_frequency_detector();
-  test_pull_in();
-  test_lock_drop();
-  test_timing_loop();
-  test_timing_lock();
-  test_normalizers();
-  test_ring();
-  test_demap_metrics();
-  test_mark();
-  test_flush();
-  std::printf("%d failed\n", failures);
-  return failures == 0 ? 0 : 1;
+// --only and --except take comma-separated names without the test_ prefix
+int main(int argc, char** argv) {
+  std::vector<std::string> only;
+  std::vector<std::string> except;
+  for (int index = 1; index < argc; ++index) {
+    const std::string flag = argv[index];
+    if ((flag == "--only" || flag == "--except") && index + 1 < argc) {
+      std::vector<std::string>& names = flag == "--only" ? only : except;
+      for (const std::string& name : split_names(argv[++index])) names.push_back(name);
+    } else {
+      std::fprintf(stderr, "usage: pzl_model_selftest [--only NAMES | --except NAMES]\n");
+      return 2;
+    }
+  }
+
+  // a misspelt name must not drop a test silently
+  for (const std::vector<std::string>* names : {&only, &except}) {
+    for (const std::string& name : *names) {
+      const bool known = std::any_of(std::begin(kSelfTests), std::end(kSelfTests),
+                                     [&](const SelfTest& test) { return name == test.name; });
+      if (!known) {
+        std::fprintf(stderr, "unknown self-test %s\n", name.c_str());
+        return 2;
+      }
+    }
+  }
+
+  int run = 0;
+  for (const SelfTest& test : kSelfTests) {
+    const bool listed = std::find(only.begin(), only.end(), test.name) != only.end();
+    const bool excluded = std::find(except.begin(), except.end(), test.name) != except.end();
+    if ((!only.empty() && !listed) || excluded) continue;
+    test.run();
+    ++run;
+  }
+  std::printf("%d failed in %d self-tests\n", failures, run);
+  return failures == 0 && run > 0 ? 0 : 1;
 }
