@@ -637,7 +637,7 @@ taken off the list.
        for the symbol error rate against the fresh carrier
    * - ``tgt-slip``
      - ``missed check: carrier lock does not follow the step within its
-       limits``, for ``CLOCK`` falling later than 2,000 symbols after the
+       limits``, for ``CLOCK`` falling later than 860 symbols after the
        step or returning later than 8,000 symbols after its fall, and for
        false lock between the step and that fall. A false lock anywhere else
        is an ordinary failure
@@ -854,12 +854,12 @@ Every test prints the seed of each scenario it generates.
    * - ``tgt-slip``
      - 8-PSK at 11 dB with a frequency step of 0.003 to 0.008 cycle per
        symbol, and on some carriers a phase step, at symbol 5,000. Sequence
-       numbers stay consecutive, ``CLOCK`` must fall within 2,000 symbols of
+       numbers stay consecutive, ``CLOCK`` must fall within 860 symbols of
        the step and return within 8,000 symbols of its fall on every
        carrier, and a false lock outside the interval between the step and
-       the fall fails. The 2,000 symbols are a constant of the test
-       (``CLOCK_DROP_LIMIT``), because :doc:`datapath` states no bound for
-       the fall of carrier lock. The rotation before and after is printed
+       the fall fails. The 860 symbols (``CLOCK_DROP_LIMIT``)
+       are the fall bound after a slip of :doc:`datapath` at the reset
+       ``CLOCK``. The rotation before and after is printed
    * - ``tgt-estimator``
      - Readback of ``CSTATUS``, ``ESN0``, ``FREQ`` and ``AGC_GAIN`` with the
        input stopped by a resync, compared with the model in every bit.

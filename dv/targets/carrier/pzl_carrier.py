@@ -23,8 +23,8 @@ LOCK_LIMIT = 8000
 LOCK_HOLD = 1000
 LOCK_FRACTION = 0.95
 
-# the carrier loop specification gives no bound yet for the fall of CLOCK after a slip
-CLOCK_DROP_LIMIT = 2000
+# fall of CLOCK after a slip, 2 L symbols at the reset CLOCK (carrier loop, lock detector)
+CLOCK_DROP_LIMIT = 860
 
 USED_BITS = {"bpsk": 1, "qpsk": 2, "8psk": 3, "16apsk": 4}
 MOD_CODES = {"bpsk": 0, "qpsk": 1, "8psk": 2, "16apsk": 3}

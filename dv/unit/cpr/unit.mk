@@ -29,6 +29,9 @@ $(CPR_TEST_BIN): $(CPR_TEST_SOURCES) $(CPR_TEST_MAIN) dv/unit/cpr/cpr_ref.h $(wi
 unit-cpr: $(CPR_TEST_BIN)
 	$(CPR_TEST_BIN)
 
+# built once up front, because unit-cpr and unit-cpr-low-snr share the binary
+TEST_PREREQS += $(CPR_TEST_BIN)
+
 # 8-PSK reacquisition at 11 dB, kept apart from unit-cpr while it misses
 unit-cpr-low-snr: $(CPR_TEST_BIN)
 	$(CPR_TEST_BIN) low-snr
