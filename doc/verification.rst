@@ -798,7 +798,9 @@ input samples. It filters them with the float taps of
 symbol, interpolates with a Kaiser-windowed sinc at the generator's exact
 symbol times and derotates by the true carrier phase. For the LLR targets
 its amplitude is the least-squares fit to the known symbols, and its LLRs
-are exact max-log values in floating point. A design LLR of zero counts by
+are exact max-log values in floating point. Its bits are counted in the
+rotation resolved for the design's carrier, because a rotation by a quarter
+turn swaps bit positions of the 16-APSK labels. A design LLR of zero counts by
 its hard bit. The limit on the design's sign errors per bit is
 ``r + 3 sqrt(N p (1 - p))``, where ``r`` is the float receiver's count over
 the same ``N`` symbols and ``p = max(r, 1) / N``. The floor of one error

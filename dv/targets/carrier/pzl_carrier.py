@@ -545,7 +545,7 @@ def llr_run(runner, case, per_carrier=True):
         sent = labels_for(params, index[keep])
         _, turn, table = resolve(sent, received, modulation, float(params["ring"]))
         sent_bits = truth.bits_of(table[sent], bits)
-        reference = reference_sign_errors(params, words, carrier, index[keep])
+        reference = reference_sign_errors(params, words, carrier, index[keep], table)
         group = pooled.setdefault((modulation, ring_code, float(params["esn0_db"])), [[0, 0, 0] for _ in range(bits)])
         for b in range(bits):
             bit = (hard >> b) & 1
@@ -632,8 +632,8 @@ def reference_ser(params, words, carrier, skip, last):
     return int(np.count_nonzero(decided != sent)), symbols.size
 
 
-def reference_sign_errors(params, words, carrier, symbols):
-    """Wrong max-log LLR signs per bit of the float receiver on the given symbols."""
+def reference_sign_errors(params, words, carrier, symbols, table=None):
+    """Wrong max-log LLR signs per bit of the float receiver, in the rotation given by table."""
     modulation = params["modulation"]
     bits = USED_BITS[modulation]
     points = truth.constellation(modulation, float(params["ring"]))
@@ -644,8 +644,11 @@ def reference_sign_errors(params, words, carrier, symbols):
     reference = points[sent]
     value = value * np.sum(np.abs(reference) ** 2) / np.real(np.sum(value * np.conj(reference)))
 
-    label_bits = truth.bits_of(np.arange(points.size), bits)
-    sent_bits = truth.bits_of(sent, bits)
+    # a rotation of the design swaps bit positions, so the receiver's bits are counted in the same one
+    if table is None:
+        table = np.arange(points.size)
+    label_bits = truth.bits_of(table[np.arange(points.size)], bits)
+    sent_bits = truth.bits_of(table[sent], bits)
     distance = np.abs(value[:, None] - points[None, :]) ** 2
     wrong = []
     for b in range(bits):
