@@ -157,7 +157,7 @@ module pzl_ted_entry (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CONFIG_W-1:0] shadow_config = {
     shadow_cfg_reg[PZL_CFG_MU_LSB+:MODE_W],
-    shadow_tloop_reg[PZL_TLOOP_HOP_EN_BIT],
+    shadow_tloop_reg[PZL_TED_HOP_EN_BIT],
     shadow_tloop_reg[PZL_GAIN_KI_SHIFT_LSB+:PZL_GAIN_SHIFT_W],
     shadow_tloop_reg[PZL_GAIN_KI_MANT_LSB+:PZL_GAIN_MANT_W],
     shadow_tloop_reg[PZL_GAIN_KP_SHIFT_LSB+:PZL_GAIN_SHIFT_W],
