@@ -342,14 +342,18 @@ a rule of :doc:`interface` written out as expected values.
        coefficient writes, gap and slot-error counting, write-1-to-clear,
        resync stop and realignment
 
-``make -C dv/model valgrind`` (test ``unit-model-valgrind``) runs the whole
+``make -C dv/model valgrind`` (test ``unit-model-valgrind``) runs the
 self-test and the ``random_mixed`` stream of the small build through
 ``pzl_model_main`` under ``valgrind --error-exitcode=1 --leak-check=full``.
 The model is compiled at ``-O1`` for this run, because an uninitialized read
 in the 8-PSK and 16-APSK metrics, since fixed, showed only at that level. The
 self-test runs as two processes in parallel, split with its ``--only`` and
-``--except`` options, which keeps the test below two minutes on a loaded
-machine. A missing ``valgrind`` fails the test.
+``--except`` options. The acquisition check (``pull_in``) is left out of this
+run. Its 2.5 million model cycles cost about 40 s of processor time under
+memcheck and repeat the acquisition path of the stream, and with it the run
+took about 3 minutes on the loaded machine. Without it the test took 2.0
+minutes at a load average of 18 to 21 on 8 cores. A missing ``valgrind``
+fails the test.
 
 Stimulus generator
 ------------------
