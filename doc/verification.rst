@@ -292,7 +292,7 @@ a rule of :doc:`interface` written out as expected values.
        exact arithmetic for random ``freq``, ``fd`` and ``CACQ`` while the
        detector drives, and ``freq`` otherwise. Through the model, a silent
        carrier forced to ``freq`` = ``2^28`` is limited in acquisition
-       without lock and keeps it in tracking or with lock
+       without lock and keeps ``2^28`` in tracking or with lock
    * - Acquisition
      - A noiseless QPSK carrier turning by 0.006, -0.012 and 0.02 turn per
        symbol with the reset ``CACQ`` ends with ``FREQ`` within 1% of the
