@@ -362,7 +362,7 @@ module pzl_ctx_apb #(
         if (!rst_n) begin
           tloop_q <= PZL_TLOOP_RESET;
         end else begin
-          tloop_q <= pwdata & PZL_GAIN_MASK;
+          tloop_q <= pwdata & PZL_TLOOP_MASK;
         end
       end
 

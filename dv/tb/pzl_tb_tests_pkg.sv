@@ -743,7 +743,7 @@ package pzl_tb_tests_pkg;
       expect_mask(REG_RHO_MIN, 'h0000_FFFF, data);
       expect_mask(carrier_reg(1, CREG_CFG), 'hFF, CFG_RESET);
       expect_mask(carrier_reg(1, CREG_STEP), -1, 'h8000_0000);
-      expect_mask(carrier_reg(1, CREG_TLOOP), 'h1FFF_1FFF, 'h0C80_0A80);
+      expect_mask(carrier_reg(1, CREG_TLOOP), 'h9FFF_1FFF, 'h0C80_0A80);
       expect_mask(carrier_reg(1, CREG_TPULL), 'h00FF_FFFF, 'h0041_8937);
       expect_mask(carrier_reg(1, CREG_CLOOP), 'h1FFF_1FFF, 'h0A80_0680);
       expect_mask(carrier_reg(1, CREG_CACQ), 'h00FF_1FFF, 'h0088_0A80);

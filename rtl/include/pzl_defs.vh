@@ -117,6 +117,7 @@ localparam PZL_GAIN_KI_SHIFT_LSB = 24;
 localparam PZL_GAIN_MANT_W       = 8;
 localparam PZL_GAIN_SHIFT_W      = 5;
 localparam [31:0] PZL_GAIN_MASK  = 32'h1FFF_1FFF;
+localparam [31:0] PZL_TLOOP_MASK = 32'h9FFF_1FFF;
 
 // CACQ fields
 localparam PZL_CACQ_FLL_MANT_LSB  = 0;

@@ -521,7 +521,7 @@ module tb_pzl_ctx;
     expect_read("STEP", carrier_address(3, PZL_CREG_STEP), 32'hFFFF_FFFF);
     expect_equal("ctx_shadow_step", ctx_shadow_step[32*3 +: 32], 32'hFFFF_FFFF);
     expect_write_ok("TLOOP all ones", carrier_address(3, PZL_CREG_TLOOP), 32'hFFFF_FFFF);
-    expect_read("TLOOP fields", carrier_address(3, PZL_CREG_TLOOP), 32'h1FFF_1FFF);
+    expect_read("TLOOP fields", carrier_address(3, PZL_CREG_TLOOP), 32'h9FFF_1FFF);
     expect_write_ok("TPULL all ones", carrier_address(3, PZL_CREG_TPULL), 32'hFFFF_FFFF);
     expect_read("TPULL fields", carrier_address(3, PZL_CREG_TPULL), 32'h00FF_FFFF);
     expect_equal("ctx_shadow_tpull", ctx_shadow_tpull[24*3 +: 24], 24'hFF_FFFF);
@@ -1272,7 +1272,7 @@ module tb_pzl_ctx;
     for (int c = 0; c < NUM_CARRIERS; c++) begin
       add_alias_register($sformatf("CFG %0d", c), carrier_address(c, PZL_CREG_CFG), 32'h0000_00FF);
       add_alias_register($sformatf("STEP %0d", c), carrier_address(c, PZL_CREG_STEP), 32'hFFFF_FFFF);
-      add_alias_register($sformatf("TLOOP %0d", c), carrier_address(c, PZL_CREG_TLOOP), 32'h1FFF_1FFF);
+      add_alias_register($sformatf("TLOOP %0d", c), carrier_address(c, PZL_CREG_TLOOP), 32'h9FFF_1FFF);
       add_alias_register($sformatf("TPULL %0d", c), carrier_address(c, PZL_CREG_TPULL), 32'h00FF_FFFF);
       add_alias_register($sformatf("CLOOP %0d", c), carrier_address(c, PZL_CREG_CLOOP), 32'h1FFF_1FFF);
       add_alias_register($sformatf("CACQ %0d", c), carrier_address(c, PZL_CREG_CACQ), 32'h00FF_1FFF);
