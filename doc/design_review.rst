@@ -38,7 +38,7 @@ case, and says so where that test does not exist yet.
      - High
      - The interpolant is placed at ``(n - 2) + mu`` inside the middle
        interval, with the fixed two-sample delay stated.
-     - ``unit-interp`` against an independent cubic Lagrange reference over
+     - ``unit-interp`` against an independent passband cubic reference over
        mu in [0, 1), the ``tgt-timing-jitter-*`` tests and the 8-PSK loss
        measurement ``tgt-carrier-loss``.
    * - DR-3

@@ -236,8 +236,9 @@ a rule of :doc:`interface` written out as expected values.
    * - Check
      - Reference
    * - Farrow filter
-     - Returns ``x[n-2]`` at ``mu`` = 0, and stays within 1.67 LSB of the
-       exact cubic Lagrange interpolant over random samples and ``mu``
+     - Returns ``x[n-2]`` at ``mu`` = 0, and stays within 1.78 LSB of the
+       designed passband cubic in real arithmetic over random samples and
+       ``mu``
    * - Matched filter
      - Every default set sums to 32768 within 4 LSBs, and a constant input
        gives the sum of the taps times the input
@@ -1305,8 +1306,8 @@ Timing jitter
 ~~~~~~~~~~~~~
 
 The floating-point model in ``dv/targets/timing/timing_model.py`` runs the
-same loop on the same input samples: matched filter, cubic Lagrange
-interpolation at the NCO interval, normalizer, detector shift, PI filter
+same loop on the same input samples: matched filter, the designed passband
+cubic of :doc:`datapath` in real arithmetic at the NCO interval, normalizer, detector shift, PI filter
 with the gains decoded from ``TLOOP`` and the corrections applied ``L_T``
 samples after their on-time sample. It has no pull-range limit. Each
 operating point runs 32 carriers with the timing phase uniform in -0.1 to

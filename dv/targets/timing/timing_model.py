@@ -133,10 +133,12 @@ def farrow(y, n, mu):
     b = y[n - 2] if n >= 2 else 0j
     c = y[n - 1] if n >= 1 else 0j
     d = y[n]
-    return (a * (-mu * (mu - 1.0) * (mu - 2.0) / 6.0)
-            + b * ((mu + 1.0) * (mu - 1.0) * (mu - 2.0) / 2.0)
-            + c * (-(mu + 1.0) * mu * (mu - 2.0) / 2.0)
-            + d * ((mu + 1.0) * mu * (mu - 1.0) / 6.0))
+
+    # passband cubic of the interpolator specification, in real arithmetic
+    c3 = 0.2153 * (d - a) + 0.6249 * (b - c)
+    c2 = 0.6699 * a - 1.2663 * b + 0.6085 * c + 0.0240 * d
+    c1 = (c - b) - c2 - c3
+    return b + mu * (c1 + mu * (c2 + mu * c3))
 
 
 def run_loop(y, step, mu, kp, ki, clamp, delay):
