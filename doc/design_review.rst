@@ -277,3 +277,86 @@ the least margin.
      - The owed-at-clear assertions of the unit checkers in every
        top-level test and the commit proofs on ``pzl_ctx_commit``. No test
        places a direct apply at exactly this point of a resync.
+
+Half-symbol hop, folded frequency detector and passband Farrow filter
+---------------------------------------------------------------------
+
+The half-symbol hop of the timing detector, the folded differential
+frequency detector with its frequency limit and lock fall bound, and the
+passband coefficients of the Farrow filter were reviewed from their
+specification text before their RTL was merged. The review worked a hop
+against a commit, a change of mu or ``STEP``, a disable and enable, the first
+windows after enable and the correction clamp near 2.2 and 4.0 samples per
+symbol, the stored differential product across an unused symbol, a direct
+apply and a switch from QPSK to 16-APSK, the word widths of every new
+quantity and the fit of the widened context words in their tiles. It found
+no data corruption, hang or overflow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-19
+     - The open-loop S-curve test sets a near-zero ``TLOOP`` and places
+       carriers at -0.4 to 0.5 symbol. Their timing lock never rises, so
+       the hop fires at symbol 512 on the carriers beyond about 0.3 symbol
+       and moves them by half a symbol.
+     - High
+     - ``TLOOP[31]`` (``HOP_EN``) enables the hop and is set at reset. The
+       write mask of ``TLOOP`` keeps it, which the first merge of the RTL
+       had missed.
+     - ``tgt-timing-scurve`` (``HOP_EN`` clear), ``unit-ted`` (hops held
+       back by ``HOP_EN`` = 0), ``tb-apb_rules`` and ``unit-ctx`` (the
+       ``TLOOP`` mask), ``tb-random_mixed``
+   * - DR-20
+     - A carrier with noise only. The AGC brings noise to the reference
+       level, so ``HREF`` is far above its floor of 8 and about 5% of the
+       windows hop.
+     - Low
+     - None. A hop moves the timing of a carrier that carries no symbols,
+       and only an all-zero carrier is kept from hopping by the floor.
+     - ``tb-all_zero``. No test counts hops on a noise-only carrier.
+   * - DR-21
+     - Each of the eight corrections of a hop is ``STEP / 16``, far above the
+       pull range of 2,000 ppm that bounds the loop output.
+     - Low
+     - None. The pull range bounds the integrator, which the hop does not
+       touch, and the hop is a timing step that the interpolator clamps to
+       ``1.0 <= W < 4.0`` like every correction.
+     - ``unit-ted``, ``tb-nco_drift``, the interpolator checker's bound on
+       ``W``
+   * - DR-22
+     - A 16-APSK carrier starts with its frequency estimate at the
+       acquisition limit of 1/32 turn per symbol and the opposite offset
+       of 0.01. The error seen by the detector is 14.85 degrees, next to
+       the 15-degree fold of the 16-APSK grid, where the mean detector
+       output is almost zero. A floating-point model of the loop took
+       4,000 to 9,600 symbols to lock.
+     - Medium
+     - None yet. Listed in the known issues. A limit of 1/64 turn per
+       symbol, or one that depends on the modulation, is the proposed fix.
+     - Not covered. ``tgt-switch`` switches a locked carrier, and no test
+       starts 16-APSK at the frequency limit.
+   * - DR-23
+     - The lock fall bound after a slip is statistical. At 2L symbols the
+       metric is about 3.5 standard deviations below the ``OFF`` threshold,
+       so roughly 3 in 10,000 slips are expected to fall later.
+     - Low
+     - The specification states the bound as 2L symbols (860 at the reset
+       ``CLOCK``) together with that caveat, and ``tgt-slip`` takes 860 as
+       its limit.
+     - ``tgt-slip``, ``unit-cpr`` (an 8-PSK frequency step falls within the
+       bound)
+   * - DR-24
+     - The test plan and DR-2 still named the Lagrange cubic as the
+       reference of the Farrow filter, so the unit check and the float
+       timing loop of the jitter targets would measure the wrong filter.
+     - Medium
+     - The Farrow check, DR-2 and the float loop of
+       ``dv/targets/timing/timing_model.py`` use the designed passband cubic.
+     - ``unit-interp``, ``tgt-timing-jitter-*``
