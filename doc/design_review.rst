@@ -328,8 +328,8 @@ no data corruption, hang or overflow.
      - None. The pull range bounds the integrator, which the hop does not
        touch, and the hop is a timing step that the interpolator clamps to
        ``1.0 <= W < 4.0`` like every correction.
-     - ``unit-ted``, ``tb-nco_drift``, the interpolator checker's bound on
-       ``W``
+     - ``unit-ted``, ``tb-nco_drift`` and the interpolator checker's
+       assertion that ``W`` is at least 1.0 in every top-level test
    * - DR-22
      - A 16-APSK carrier starts with its frequency estimate at the
        acquisition limit of 1/32 turn per symbol and the opposite offset
