@@ -1089,41 +1089,48 @@ Measured shares
      - +0.001 +- 0.001 dB
    * - Interpolator
      - matched filter
-     - +0.029 +- 0.005 dB
-     - +0.007 +- 0.003 dB
+     - +0.004 +- 0.003 dB
+     - +0.001 +- 0.004 dB
    * - Timing loop
      - interpolator
-     - +0.436 +- 0.023 dB
-     - +0.089 +- 0.013 dB
+     - +0.200 +- 0.011 dB
+     - +0.078 +- 0.012 dB
    * - Carrier loop
      - interpolator
-     - +0.043 +- 0.006 dB
-     - +0.031 +- 0.009 dB
+     - +0.038 +- 0.006 dB
+     - +0.039 +- 0.009 dB
    * - Both loops
      - interpolator
-     - +0.499 +- 0.025 dB
-     - +0.131 +- 0.016 dB
+     - +0.236 +- 0.012 dB
+     - +0.121 +- 0.013 dB
    * - Implementation loss
      - float receiver
-     - 0.529 +- 0.025 dB
-     - 0.140 +- 0.016 dB
+     - 0.240 +- 0.013 dB
+     - 0.123 +- 0.012 dB
    * - Slips with both loops
      -
      - 0
      - 0
 
-The target is missed at 2.2 samples per symbol and met at 4.0. The two loops
-add almost exactly the sum of their shares (+0.020 and +0.011 dB of
-interaction). Over the stream of ``tgt-carrier-loss`` counted from symbol
-2,000 (``--samples 160000 --skip 2000``) the breakdown gives 0.48 dB at 2.2
-samples per symbol, as ``tgt-carrier-loss`` does, and 86 slips at 4.0. The
-slips are not carrier cycle slips. They occur with the true phase as well
-(71 slips), on the 14.25 dB carrier, whose timing error starts at -0.44
-symbol, stays near half a symbol for about 3,000 symbols, crosses it and
-settles only after about 4,000 symbols. This is a hang-up of the timing
-loop near half a symbol, where the mu = 1 S-curve at roll-off 0.10 is flat,
-and it falls into the window because ``TLOCK`` never rises at this roll-off
-with its reset value.
+The target is met at both ratios, and the two loops add the sum of their
+shares within the uncertainty. The timing loop's share is the self-noise of
+the original Gardner detector (mu = 1) at roll-off 0.10. The table was
+measured with the passband Farrow filter, the timing loop gain scaled by
+the nominal step, the half-symbol hop and the folded frequency detector.
+With the cubic Lagrange filter of the earlier design the interpolator share
+was +0.029 dB at 2.2 and +0.007 dB at 4.0 samples per symbol, and the loss
+with both loops 0.271 and 0.140 dB.
+
+Before the half-symbol hop, the 14.25 dB carrier at 4.0 samples per symbol
+of ``tgt-carrier-loss`` started at -0.44 symbol, stayed near half a symbol
+for about 3,000 symbols and slipped symbols inside the measurement from
+symbol 2,000, where the mu = 1 S-curve at roll-off 0.10 is flat. With the hop this
+carrier has no rotation change in ``tgt-carrier-loss``. The first hop
+decision can fall on symbol 512 at the earliest.
+
+The subsections below were measured on the earlier design, with the cubic
+Lagrange filter, without the step-scaled loop gain and without the hop, and
+were not run again.
 
 Causes
 ~~~~~~

@@ -42,10 +42,12 @@ s_axis ----->| pzl_ingress |-->| pzl_mf |-->| pzl_interp |-->| pzl_ted |-->| pzl
   with eight APB-loaded coefficient sets reset to a generated default table
   (roll-off 0.05 to 0.35 at 4.0 and 2.2 samples per symbol).
 * Per-carrier timing NCO with cubic Farrow interpolation in the middle
-  interval, a queue of timing corrections applied at an exact sample count,
+  interval, its coefficients designed for the matched filter's passband and
+  its constant multipliers in signed-digit form, a queue of timing corrections applied at an exact sample count,
   and a modified Gardner detector with a CORDIC normalizer (mu = 0) and a
   clamped reciprocal normalizer (mu = -1).
-* Carrier loop with a decision-directed frequency detector for acquisition,
+* Carrier loop with a differential frequency detector decided on the
+  modulation's sector grid for acquisition, limited to 1/32 turn per symbol,
   handover to a second-order PLL, and lock detection for BPSK, QPSK, 8-PSK
   and 16-APSK.
 * Exact max-log LLRs for BPSK, QPSK, 8-PSK and 4+12 APSK with the DVB-S2
@@ -71,8 +73,12 @@ s_axis ----->| pzl_ingress |-->| pzl_mf |-->| pzl_interp |-->| pzl_ted |-->| pzl
 * The timing loop gains are scaled by the carrier's nominal step, so one
   `TLOOP` setting gives the same loop bandwidth at every rate ratio. The
   timing lock detector uses the mean deviation of the on-time power, which
-  works with the reset `TLOCK` at roll-off 0.1 and 0.35. The carrier loop's
-  16-APSK ring decision follows the programmed ring ratio.
+  works with the reset `TLOCK` at roll-off 0.1 and 0.35. While timing lock
+  is absent, a carrier whose mid interpolants spread less in power than its
+  on-time ones is moved by half a symbol (`TLOOP.HOP_EN`, set at reset),
+  which ends the hang-up of the timing loop near half a symbol at small
+  roll-off. The carrier loop's 16-APSK ring decision follows the programmed
+  ring ratio.
 
 ## Build and test
 
@@ -114,7 +120,8 @@ plans of `syn/check.py`, which fails on any block over the limit.
 
 | Unit | Layout blocks |
 | --- | --- |
-| `pzl_ingress`, `pzl_interp` | the unit |
+| `pzl_ingress` | the unit |
+| `pzl_interp` | `pzl_interp_farrow` (twice) and the rest |
 | `pzl_mf` | `pzl_mf_rail` (twice) and the rest |
 | `pzl_ted` | `pzl_ted_lock`, `pzl_cordic`, `pzl_ted_norm_recip` and the rest |
 | `pzl_cpr` | `pzl_cpr_detect` and the rest |
@@ -138,15 +145,15 @@ configuration moved into per-carrier arrays, and were not run again.
 | same, mu = 0, 5 dB and 10 dB | within 1 dB | -0.02 to +0.05 dB (earlier RTL) | `tgt-timing-jitter-long-0_5db`, `-0_10db` |
 | same, mu = -1, 5 dB and 10 dB | within 1 dB | -0.01 to +0.01 dB (earlier RTL) | `tgt-timing-jitter-long-m1_5db`, `-m1_10db` |
 | Lock time, 4-PSK, roll-off 0.1, BLT 1e-3, 7 dB, \|dfT\| up to 1e-2, reset registers, 64 trials per mu | 95% lock within 8,000 symbols, no false lock | mu = 0: 64 of 64 (median 2,642, slowest 4,484 symbols), no false lock. mu = -1: 64 of 64 (median 2,550, slowest 3,417), no false lock. mu = 1: 62 of 64 (median 2,895), 5,314 false-lock symbols | `tgt-carrier-lock` (small build) |
-| 8-PSK implementation loss at SER 1e-2, roll-off 0.1, mu = 1 | at most 0.3 dB, no slip | 0.31 dB at 2.2 samples per symbol (0.48 before the step-scaled loop gain), slips at 4.0 | `tgt-carrier-loss` (small build) |
+| 8-PSK implementation loss at SER 1e-2, roll-off 0.1, mu = 1 | at most 0.3 dB, no slip | 0.26 dB at 2.2 and 0.14 dB at 4.0 samples per symbol, no rotation change (1.16 to 1.28 and 1.06 to 1.13 times the float receiver's symbol error rate) | `tgt-carrier-loss` (small build) |
 | same, mu = -1 | at most 0.3 dB, no slip | 0.09 dB at 2.2, 0.11 dB at 4.0, no slip (earlier RTL) | `tgt-carrier-loss-mum1` (small build) |
-| Loss breakdown, mu = 1, 2.2 / 4.0 samples per symbol | (diagnosis) | matched filter 0.000 / 0.001, interpolator 0.029 / 0.007, timing loop 0.436 / 0.089, carrier loop 0.043 / 0.031 dB (earlier RTL) | `tgt-loss-steps` (bit-exact model, small build) |
-| QPSK to 16-APSK switch at 14 dB beside running carriers | locks within the lock-time target, then the symbol error rate of a fresh 16-APSK carrier within 3 sigma | both lock bits held from the switch on, SER 4.94e-2 against 4.88e-2 (sigma 2.1e-3) | `tgt-switch` (small build) |
-| 16-APSK LLR sign errors at 18 dB, RING 0x292, 0x326, 0x7FF | within 3 sigma of an ideal float receiver's bit errors | met on b2 and b3 and at 0x7FF; missed on b0 and b1 at 0x292 (20 and 23 against 8 and 10 in 33,009 bits) and on b1 at 0x326 (10 against 4) | `tgt-llr` (small build) |
-| 8-PSK slip at low Es/N0 | lock drops within the stated bound, reacquires within 8,000 symbols on every carrier | lock falls, but 4 of 8 carriers do not relock within 8,000 symbols | `tgt-slip` (small build) |
+| Loss breakdown, mu = 1, 2.2 / 4.0 samples per symbol | (diagnosis) | matched filter 0.000 / 0.001, interpolator 0.004 / 0.001, timing loop 0.200 / 0.078, carrier loop 0.038 / 0.039, both loops 0.240 / 0.123 dB, no slip | `tgt-loss-steps` (bit-exact model, small build) |
+| QPSK to 16-APSK switch at 14 dB beside running carriers | locks within the lock-time target, then the symbol error rate of a fresh 16-APSK carrier within 3 sigma | both lock bits held from the switch on, SER 4.81e-2 against 4.76e-2 (sigma 2.1e-3) | `tgt-switch` (small build) |
+| 16-APSK LLR sign errors at 18 dB, RING 0x292, 0x326, 0x7FF | within 3 sigma of an ideal float receiver's bit errors, counted in the same rotation | met on b2 and b3 at every ratio; missed on b0 at 0x292 (17 against a limit of 16.5), on b0 at 0x326 (12 against 11.7) and on b0 and b1 at 0x7FF (10 and 10 against 10.0 and 8.2) | `tgt-llr` (small build) |
+| 8-PSK slip at low Es/N0 | lock drops within the stated bound (860 symbols at the reset `CLOCK`), reacquires within 8,000 symbols on every carrier | lock falls within 0 to 217 symbols on 8 of 8 carriers and returns within 1,926 to 6,562 symbols on 7 of 8 (the eighth at 8,293); 56 to 180 symbols with lock set outside the bounds before the fall | `tgt-slip` (small build) |
 | Carrier lock after loss of signal | falls within the stated bound | 134 symbols at the reset `CLOCK` on 8 of 8 carriers | `unit-cpr` |
 | Noise for 20,000 symbols, then signal | locks within the lock-time target | 8 of 8, slowest 4,574 symbols (earlier RTL, roll-off 0.35) | `tgt-carrier-onset` (small build) |
-| Es/N0 and frequency readback | against the generator's truth | ESN0 within 0.68 dB from 6 to 18 dB, FREQ within 4e-5 turn per symbol | `tgt-estimator` (small build) |
+| Es/N0 and frequency readback | against the generator's truth | ESN0 within 0.67 dB from 6 to 18 dB, FREQ within 4e-5 turn per symbol | `tgt-estimator` (small build) |
 | Clock at the slow corner, before placement | 2,353 ps | +399 ps at the top, every unit and sub-block positive at 32 carriers; the small build was not synthesized again | `make synth` |
 | Cells, large build | about 150,000 (guide) | 409,381 (65,149 flops, 34 tiles, 1,202 clock gates); 406,246 before the active configuration moved into arrays | `make synth-pzl_demod` |
 | Cells per layout block, 32 carriers | at most 40,000 | `pzl_ingress` 9,299, `pzl_mf_rail` 34,494 (rest of `pzl_mf` 13,177), `pzl_interp` 28,912, `pzl_ted_lock` 17,138, `pzl_cordic` 19,377, `pzl_ted_norm_recip` 15,911 (rest of `pzl_ted` 30,685), `pzl_cpr_detect` 18,281 (rest of `pzl_cpr` 33,446), `pzl_demap_project` 11,362, `pzl_demap_maxlog` 35,748, `pzl_demap_est` 25,434, `pzl_demap_avg` 16,213 (rest of `pzl_demap` 27,737), `pzl_ctx_apb` 31,068 (rest of `pzl_ctx` 23,150) | `make synth`, `syn/check.py` |
