@@ -449,3 +449,360 @@ bind pzl_mf pzl_formal_mf_props #(
     .token             (mf_valid),
     .token_slot        (mf_slot)
 );
+
+module pzl_formal_egress_props #(
+    parameter NUM_CARRIERS = 32
+) (
+    input wire                            clk,
+    input wire                            rst_n,
+    input wire                            dmp_valid,
+    input wire [$clog2(NUM_CARRIERS)-1:0] dmp_slot,
+    input wire                            drop_valid,
+    input wire [$clog2(NUM_CARRIERS)-1:0] drop_slot,
+    input wire                            m_axis_tvalid,
+    input wire                            m_axis_tready,
+    input wire [                    63:0] m_axis_tdata
+);
+
+  `include "pzl_defs.vh"
+
+  localparam SLOT_W = $clog2(NUM_CARRIERS);
+
+  wire              beat = m_axis_tvalid && m_axis_tready;
+  wire [SLOT_W-1:0] beat_carrier = m_axis_tdata[PZL_BEAT_CARRIER_LSB+:SLOT_W];
+  wire [      15:0] beat_seq = m_axis_tdata[PZL_BEAT_SEQ_LSB+:PZL_SEQ_W];
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
+    logic [15:0] written;
+    logic [15:0] next_out;
+    logic [15:0] lost_seen;
+    logic [15:0] drops;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        written   <= '0;
+        next_out  <= '0;
+        lost_seen <= '0;
+        drops     <= '0;
+      end else begin
+        if (dmp_valid && dmp_slot == SLOT_W'(c)) written <= written + 1'b1;
+        if (drop_valid && drop_slot == SLOT_W'(c)) drops <= drops + 1'b1;
+        if (beat && beat_carrier == SLOT_W'(c)) begin
+          next_out  <= beat_seq + 1'b1;
+          lost_seen <= lost_seen + (beat_seq - next_out);
+        end
+      end
+    end
+
+    // every symbol skipped at the sink was reported as a drop, and no more than were written
+    pzl_formal_drop_events :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        16'(drops - lost_seen) <= 16'(written - next_out));
+  end
+
+endmodule
+
+bind pzl_ctx_egress pzl_formal_egress_props #(
+    .NUM_CARRIERS(NUM_CARRIERS)
+) u_pzl_formal_egress_props (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .dmp_valid    (dmp_valid),
+    .dmp_slot     (dmp_slot),
+    .drop_valid   (ctx_drop_valid),
+    .drop_slot    (ctx_drop_slot),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tdata (m_axis_tdata)
+);
+
+module pzl_formal_rmw_props #(
+    parameter NUM_CARRIERS = 32
+) (
+    input wire                            clk,
+    input wire                            rst_n,
+    input wire                            read,
+    input wire [$clog2(NUM_CARRIERS)-1:0] read_slot,
+    input wire                            write,
+    input wire [$clog2(NUM_CARRIERS)-1:0] write_slot,
+    output wire [NUM_CARRIERS-1:0]        clash
+);
+
+  localparam SLOT_W = $clog2(NUM_CARRIERS);
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
+    logic owed;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        owed <= 1'b0;
+      end else if (read && read_slot == SLOT_W'(c)) begin
+        owed <= 1'b1;
+      end else if (write && write_slot == SLOT_W'(c)) begin
+        owed <= 1'b0;
+      end
+    end
+
+    assign clash[c] = read && read_slot == SLOT_W'(c) && owed;
+  end
+
+endmodule
+
+module pzl_formal_spacing_props #(
+    parameter NUM_CARRIERS = 32,
+    parameter SPACING = 2 * NUM_CARRIERS
+) (
+    input wire                            clk,
+    input wire                            rst_n,
+    input wire                            token,
+    input wire [$clog2(NUM_CARRIERS)-1:0] token_slot,
+    output wire [NUM_CARRIERS-1:0]        close
+);
+
+  localparam SLOT_W = $clog2(NUM_CARRIERS);
+  localparam [7:0] SINCE_MAX = 8'hFF;
+
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
+    logic [7:0] since_token;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        since_token <= SINCE_MAX;
+      end else if (token && token_slot == SLOT_W'(c)) begin
+        since_token <= 8'd1;
+      end else if (since_token != SINCE_MAX) begin
+        since_token <= since_token + 1'b1;
+      end
+    end
+
+    assign close[c] = token && token_slot == SLOT_W'(c) && since_token < 8'(SPACING);
+  end
+
+endmodule
+
+module pzl_formal_demap_props #(
+    parameter NUM_CARRIERS = 32
+) (
+    input wire                            clk,
+    input wire                            rst_n,
+    input wire                            average_read,
+    input wire [$clog2(NUM_CARRIERS)-1:0] average_read_slot,
+    input wire                            average_write,
+    input wire [$clog2(NUM_CARRIERS)-1:0] average_write_slot,
+    input wire                            amp_read,
+    input wire [$clog2(NUM_CARRIERS)-1:0] amp_read_slot,
+    input wire                            amp_write,
+    input wire [$clog2(NUM_CARRIERS)-1:0] amp_write_slot,
+    input wire                            scale_read,
+    input wire [$clog2(NUM_CARRIERS)-1:0] scale_read_slot,
+    input wire                            scale_write,
+    input wire [$clog2(NUM_CARRIERS)-1:0] scale_write_slot,
+    input wire                            token,
+    input wire [$clog2(NUM_CARRIERS)-1:0] token_slot
+);
+
+  wire [NUM_CARRIERS-1:0] average_clash;
+  wire [NUM_CARRIERS-1:0] amp_clash;
+  wire [NUM_CARRIERS-1:0] scale_clash;
+  wire [NUM_CARRIERS-1:0] token_close;
+
+  pzl_formal_rmw_props #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_average (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .read      (average_read),
+      .read_slot (average_read_slot),
+      .write     (average_write),
+      .write_slot(average_write_slot),
+      .clash     (average_clash)
+  );
+
+  pzl_formal_rmw_props #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_amp (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .read      (amp_read),
+      .read_slot (amp_read_slot),
+      .write     (amp_write),
+      .write_slot(amp_write_slot),
+      .clash     (amp_clash)
+  );
+
+  pzl_formal_rmw_props #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_scale (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .read      (scale_read),
+      .read_slot (scale_read_slot),
+      .write     (scale_write),
+      .write_slot(scale_write_slot),
+      .clash     (scale_clash)
+  );
+
+  pzl_formal_spacing_props #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_token (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .token     (token),
+      .token_slot(token_slot),
+      .close     (token_close)
+  );
+
+  pzl_formal_dmp_average_rmw :
+  assert property (@(posedge clk) disable iff (!rst_n) average_clash == '0);
+
+  pzl_formal_dmp_amp_rmw :
+  assert property (@(posedge clk) disable iff (!rst_n) amp_clash == '0);
+
+  pzl_formal_dmp_scale_rmw :
+  assert property (@(posedge clk) disable iff (!rst_n) scale_clash == '0);
+
+  pzl_formal_dmp_token_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) token_close == '0);
+
+endmodule
+
+bind pzl_demap pzl_formal_demap_props #(
+    .NUM_CARRIERS(NUM_CARRIERS)
+) u_pzl_formal_demap_props (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .average_read      (u_avg.u_average_ram.rd_en),
+    .average_read_slot (u_avg.u_average_ram.rd_addr),
+    .average_write     (u_avg.u_average_ram.wr_en),
+    .average_write_slot(u_avg.u_average_ram.wr_addr),
+    .amp_read          (u_est.u_amp_ram.rd_en),
+    .amp_read_slot     (u_est.u_amp_ram.rd_addr),
+    .amp_write         (u_est.u_amp_ram.wr_en),
+    .amp_write_slot    (u_est.u_amp_ram.wr_addr),
+    .scale_read        (u_est.u_scale_ram.rd_en),
+    .scale_read_slot   (u_est.u_scale_ram.rd_addr),
+    .scale_write       (u_est.u_scale_ram.wr_en),
+    .scale_write_slot  (u_est.u_scale_ram.wr_addr),
+    .token             (dmp_valid),
+    .token_slot        (dmp_slot)
+);
+
+module pzl_formal_cpr_props #(
+    parameter NUM_CARRIERS = 32
+) (
+    input wire                            clk,
+    input wire                            rst_n,
+    input wire                            context_read,
+    input wire [$clog2(NUM_CARRIERS)-1:0] context_read_slot,
+    input wire                            context_write,
+    input wire [$clog2(NUM_CARRIERS)-1:0] context_write_slot,
+    input wire                            token,
+    input wire [$clog2(NUM_CARRIERS)-1:0] token_slot
+);
+
+  wire [NUM_CARRIERS-1:0] context_clash;
+  wire [NUM_CARRIERS-1:0] token_close;
+
+  pzl_formal_rmw_props #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_context (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .read      (context_read),
+      .read_slot (context_read_slot),
+      .write     (context_write),
+      .write_slot(context_write_slot),
+      .clash     (context_clash)
+  );
+
+  pzl_formal_spacing_props #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_token (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .token     (token),
+      .token_slot(token_slot),
+      .close     (token_close)
+  );
+
+  pzl_formal_cpr_context_rmw :
+  assert property (@(posedge clk) disable iff (!rst_n) context_clash == '0);
+
+  pzl_formal_cpr_token_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) token_close == '0);
+
+endmodule
+
+bind pzl_cpr pzl_formal_cpr_props #(
+    .NUM_CARRIERS(NUM_CARRIERS)
+) u_pzl_formal_cpr_props (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .context_read      (u_loop.u_context.rd_en),
+    .context_read_slot (u_loop.u_context.rd_addr),
+    .context_write     (u_loop.u_context.wr_en),
+    .context_write_slot(u_loop.u_context.wr_addr),
+    .token             (cpr_valid),
+    .token_slot        (cpr_slot)
+);
+
+module pzl_formal_itp_props #(
+    parameter NUM_CARRIERS = 32
+) (
+    input wire                            clk,
+    input wire                            rst_n,
+    input wire                            context_read,
+    input wire [$clog2(NUM_CARRIERS)-1:0] context_read_slot,
+    input wire                            context_write,
+    input wire [$clog2(NUM_CARRIERS)-1:0] context_write_slot,
+    input wire                            token,
+    input wire [$clog2(NUM_CARRIERS)-1:0] token_slot
+);
+
+  wire [NUM_CARRIERS-1:0] context_clash;
+  wire [NUM_CARRIERS-1:0] token_close;
+
+  pzl_formal_rmw_props #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_context (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .read      (context_read),
+      .read_slot (context_read_slot),
+      .write     (context_write),
+      .write_slot(context_write_slot),
+      .clash     (context_clash)
+  );
+
+  // interpolated samples keep the sample-path spacing
+  pzl_formal_spacing_props #(
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .SPACING     (NUM_CARRIERS)
+  ) u_token (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .token     (token),
+      .token_slot(token_slot),
+      .close     (token_close)
+  );
+
+  pzl_formal_itp_context_rmw :
+  assert property (@(posedge clk) disable iff (!rst_n) context_clash == '0);
+
+  pzl_formal_itp_token_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) token_close == '0);
+
+endmodule
+
+bind pzl_interp pzl_formal_itp_props #(
+    .NUM_CARRIERS(NUM_CARRIERS)
+) u_pzl_formal_itp_props (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .context_read      (u_context.rd_en),
+    .context_read_slot (u_context.rd_addr),
+    .context_write     (u_context.wr_en),
+    .context_write_slot(u_context.wr_addr),
+    .token             (itp_valid),
+    .token_slot        (itp_slot)
+);
