@@ -1413,20 +1413,23 @@ are split by unit. The commit rules are proved without a bound on
 ``pzl_ctx_commit`` with all eight carriers live, and the shadow lock that
 these proofs rely on is proved on ``pzl_ctx_apb``. The slot spacing and the
 read-modify-write of the ingress and the matched filter are proved without
-a bound on ``pzl_ingress`` and ``pzl_mf``. The FIFO, beat and
-isolation properties are bounded proofs from reset on the whole of
-``pzl_ctx``, with carriers 0 and 1 live and the other six held disabled: no
-token, report or gap names them and no ``COMMIT`` write sets their bits.
-``pzl_ctx`` decides the content, order, sequence number and drop flag of
-every beat and holds pending and direct apply, so these properties are
-stated at its ports and at the block's output port, which it drives.
+a bound on ``pzl_ingress`` and ``pzl_mf``, and the read-modify-write and
+token spacing of the interpolator, the carrier loop and the demapper are
+proved without a bound on ``pzl_interp``, ``pzl_cpr`` and ``pzl_demap``
+with their arithmetic cut. The FIFO, beat and isolation properties are
+bounded proofs from reset on the whole of ``pzl_ctx``, with carriers 0 and 1
+live and the other six held disabled: no token, report or gap names them and
+no ``COMMIT`` write sets their bits. Sequence continuity, FIFO reads, drop
+flags, drop reports and beat content are also stated on ``pzl_ctx_egress``
+alone, the part of ``pzl_ctx`` that holds the write words, the FIFOs and
+the output queue, with invariants for an unbounded proof. That induction
+does not close within the time-out, so these properties are bounded there
+too, at a depth that reaches full FIFOs and drops (`Output FIFO`_).
 
-A proof of the whole chain was not attempted. The small build elaborates to
-about 7,000 word-level cells with 180 multipliers, and a sample reaches the
-FIFO write 104 cycles after acceptance, so one symbol already needs more than
-110 cycles of two copies. No datapath block is abstracted, and the isolation
-of the units in front of ``pzl_ctx`` rests on simulation (``tb-isolation``
-and the unit tests), not on a proof.
+A proof of isolation through the chain was not attempted, neither on the
+whole chain nor as a two-copy proof per unit in front of ``pzl_ctx``. The
+isolation of the units in front of ``pzl_ctx`` rests on simulation
+(``tb-isolation`` and the unit tests), not on a proof.
 
 .. list-table::
    :header-rows: 1
@@ -1441,6 +1444,13 @@ and the unit tests), not on a proof.
    * - ``dv/formal/pzl_formal_ingress.sv``, ``pzl_formal_mf.sv``
      - ``pzl_ingress`` and ``pzl_mf`` with free inputs and per-carrier
        spacing counters
+   * - ``dv/formal/pzl_formal_interp.sv``, ``pzl_formal_cpr.sv``,
+       ``pzl_formal_demap.sv``
+     - ``pzl_interp``, ``pzl_cpr`` and ``pzl_demap`` with free inputs,
+       per-carrier spacing counters and the stage invariants
+   * - ``dv/formal/pzl_formal_egress.sv``
+     - ``pzl_ctx_egress`` with the per-carrier model of the beats and the
+       invariants over its write words, FIFOs and output queue
    * - ``dv/formal/pzl_formal_ctx.sv``
      - One ``pzl_ctx`` with the model of the FIFO and beat properties
    * - ``dv/formal/pzl_formal_iso.sv``
@@ -1452,13 +1462,15 @@ and the unit tests), not on a proof.
      - Clock that toggles on every solver step, read with ``read_verilog
        -formal`` because it uses ``$global_clock``
    * - ``dv/formal/pzl_ctx_commit.sby``, ``pzl_spacing.sby``,
+       ``pzl_unit_spacing.sby``, ``pzl_ctx_egress.sby``,
        ``pzl_ctx_seq.sby``, ``pzl_ctx_iso.sby``
-     - Tasks, depths and engines
+     - Tasks, depths, engines and cut points
    * - ``dv/formal/formal.mk``, ``pzl_formal_report.sh``
      - ``make formal`` and its summary
    * - ``dv/checkers/pzl_formal_props.sv``
      - The concurrent form of every single-copy property, bound to
-       ``pzl_ctx``, ``pzl_ingress`` and ``pzl_mf`` in every simulation
+       ``pzl_ctx``, ``pzl_ctx_egress``, ``pzl_ingress``, ``pzl_mf``,
+       ``pzl_interp``, ``pzl_cpr`` and ``pzl_demap`` in every simulation
 
 ``pzl_ctx_commit`` has no clock gate, so its harness runs with one solver
 step per cycle and takes its inputs directly. The other harnesses contain
@@ -1587,8 +1599,186 @@ aligned and by the resync stop count otherwise, and tie each pipeline stage
 to the age of its slot. In the matched filter they tie each of the 12
 stages to the age of its carrier's last token and keep two tokens of one
 carrier at least ``N`` stages apart, since the filter's latency exceeds
-``N``. The interpolator, detector, carrier loop, demapper and the egress
-write word are not covered by a spacing proof.
+``N``.
+
+The interpolator, carrier loop and demapper harnesses follow the same
+pattern. Each drives its unit with free inputs and assumes only the token
+spacing at its input, and each proves that a read of a context word never
+finds its row owing a write-back and that the unit keeps the spacing at its
+output. The input spacing of the interpolator is what
+``pzl_formal_mf_token_spacing`` proves. The ``2N`` spacing at the inputs of
+the carrier loop and of the demapper is the symbol-path spacing of
+:doc:`microarchitecture`, and ``pzl_formal_cpr_token_spacing`` proves it at
+the carrier loop output, which is the demapper input. Nothing proves it at
+the detector output, because the detector has no spacing proof. The
+demapper output spacing covers the egress write word, which needs two
+cycles between two symbols of one carrier. The announcement one cycle ahead
+of a token (``mf_pre_valid``, ``ted_pre_valid``) is driven by the harness
+and followed in the next cycle by the token with the same slot, as the unit
+in front does.
+
+The spacing proofs depend only on the valid and slot pipeline of each unit
+and on the enables and addresses of its context arrays. The arithmetic is
+cut with ``cutpoint`` in ``pzl_unit_spacing.sby``, so each cut value is
+free in every cycle. The cut also keeps these proofs independent of the
+arithmetic of the interpolator and the carrier loop, which is still being
+changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 48 36
+
+   * - Unit
+     - Cut values
+     - Kept
+   * - ``pzl_interp``
+     - ``time_below_one_s0`` (the timing NCO decision), the context read
+       data ``context_s0`` and the Farrow outputs ``interp_i_s10`` and
+       ``interp_q_s10``
+     - ``valid_s1`` to ``valid_s4`` and their slots, ``strobe_pipe`` and
+       ``token_pipe``, the enable and the direct-apply load of the active
+       row, the context read and write ports
+   * - ``pzl_cpr``
+     - The outputs of ``pzl_cpr_detect`` (error, lock, metric, rotated
+       symbol and frequency detector), the loop context read data
+       ``context_s0`` and the active row read data
+     - ``valid_s1``, ``valid_pipe``, the token and slot stages, the context
+       read and write ports
+   * - ``pzl_demap``
+     - The outputs of ``pzl_demap_metric`` (``coef_d47``, ``hard_d47``),
+       of the two square roots and of the reciprocal in ``pzl_demap_est``,
+       and the read data of the average, amplitude, scale, head and radii
+       words
+     - ``valid_d0``, ``valid_pipe``, ``token_pipe``, ``valid_q``, the
+       copies of the valid pipeline in ``pzl_demap_avg`` and
+       ``pzl_demap_est``, the read and write ports of the three words that
+       are read and written back
+
+With the timing NCO cut, the interpolator strobes any subset of its input
+samples, which includes every sequence the NCO can produce. No cut value
+feeds a valid, a slot or an address, so a cut removes no case of the
+spacing properties. The detector (``pzl_ted``) has no spacing proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``pzl_formal_itp_context_rmw``
+     - A read of the interpolator context never finds its row owing the
+       write-back of stage s4
+   * - ``pzl_formal_itp_token_spacing``
+     - Two samples of one carrier at the interpolator output
+       (``itp_valid``) are at least ``N`` cycles apart
+   * - ``pzl_formal_cpr_context_rmw``
+     - A read of the carrier loop context never finds its row owing the
+       write-back of stage s14
+   * - ``pzl_formal_cpr_token_spacing``
+     - Two symbols of one carrier at the carrier loop output
+       (``cpr_valid``) are at least ``2N`` cycles apart
+   * - ``pzl_formal_dmp_average_rmw``, ``pzl_formal_dmp_amp_rmw``,
+       ``pzl_formal_dmp_scale_rmw``
+     - A read of the average, amplitude or scale word never finds its row
+       owing the write-back of stage d10, d39 or d43
+   * - ``pzl_formal_dmp_token_spacing``
+     - Two symbols of one carrier at the demapper output (``dmp_valid``)
+       are at least ``2N`` cycles apart
+
+The invariants of these harnesses (``*_pair_state``, ``*_stage_state``,
+``*_owed_state``, ``pzl_formal_itp_strobe_state`` and
+``pzl_formal_dmp_copy_state``) keep two tokens of one carrier in the
+pipeline at least the spacing apart, tie every stage to the age of its
+carrier's last input and output, mark a row as owing exactly while a token
+of its carrier is between the read and the write stage, and equate the
+duplicated valid pipelines with the main one.
+
+Output FIFO
+~~~~~~~~~~~
+
+The unbounded FIFO proofs run on ``pzl_ctx_egress`` alone. It holds the
+per-carrier write word (drop flag, sequence number and write pointer), the
+FIFO counts and read pointers, the FIFO tile, the round-robin read and the
+three-entry output queue, and ``pzl_ctx`` connects it directly between the
+``dmp_*`` token and ``m_axis``. The ``cone`` check shows that no other input
+of ``pzl_ctx`` reaches the beats, so the properties proved here hold for the
+beats of ``pzl_ctx``. The harness drives tokens of carriers 0 and 1 with any
+content and holds the other six idle. It excludes only two symbols of one
+carrier in consecutive cycles, which ``pzl_formal_dmp_token_spacing``
+proves from the ``2N`` spacing at the demapper input. The sink is free, or held ready when the sink
+mode chosen in the first cycle is "no backpressure".
+
+One restriction applies: a carrier never has more than 65,280 symbols
+written and not yet delivered (``OPEN_LIMIT``). A beat carries a 16-bit
+sequence number, so once a carrier has dropped 65,536 symbols since its last
+beat, the number of symbols a beat skips is no longer determined by the beat,
+and the window of the properties below wraps.
+
+The model counts, per carrier, the symbols written, the sequence number
+expected next at the sink, the symbols skipped at the sink and the drop
+reports (``ctx_drop_valid``). It also records one tracked symbol, chosen by
+carrier and sequence number in the first cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``pzl_formal_sequence``, ``pzl_formal_fifo_read``,
+       ``pzl_formal_drop_flag``
+     - As for ``pzl_ctx`` below: a beat is of a live carrier, its ``SEQ``
+       lies among the symbols written and not yet delivered, and ``DROP``
+       is set exactly when ``SEQ`` skips the expected number
+   * - ``pzl_formal_drop_events``
+     - The drop reports of a carrier exceed the symbols skipped at its sink
+       by at most its symbols written and not yet delivered, so every
+       skipped symbol was reported and no symbol is reported twice
+   * - ``pzl_formal_no_drop``
+     - Without backpressure no beat carries ``DROP``
+   * - ``pzl_formal_content``
+     - The beat with the tracked carrier and ``SEQ`` carries bits
+       ``[31:0]`` of exactly the token that took that number
+
+The invariants (``pzl_formal_egress_*_state``) list every stored symbol of
+a carrier in delivery order: the output queue entries of the carrier, the
+read in flight and the ``count`` FIFO rows from the read pointer. Along this
+list the sequence numbers rise within the window from the expected number
+to the write word's number, each drop flag is set exactly when its number
+skips the previous one plus one, the write word's number equals the symbols
+written less a symbol in the input stage, the write pointer is the read
+pointer plus the count, and the drop reports not yet seen at the sink equal
+the numbers in the window that are not stored. The queue fills from entry 0,
+holds only carriers 0 and 1 and has no more entries than the read issue
+allows, and the idle carriers have empty FIFOs and no write word. Without
+backpressure at most one symbol waits in the FIFOs, at most one in the
+queue, and no symbol is missing from the window. For ``pzl_formal_content``
+every stored symbol with the tracked number holds the tracked data. The
+invariants read the rows of the FIFO tile and the write-word rows, so a
+rename of these must be followed in the harness.
+
+Every invariant holds for any pointer and sequence value, so an induction
+that closed would cover full FIFOs, drops, pointer wraps and the wrap of the
+sequence number from 65,535 to 0. It does not close. The invariants and
+the properties hold in the base case to 2 cycles (4 solver steps). The
+induction step over 2 cycles gave no result: bitwuzla reached the 600 s
+time-out, and runs with yices were stopped after 10 to 15 minutes. Over 1 cycle the
+step has counterexamples. The first one found had the unit in reset while
+the model had counted symbols, which ``pzl_formal_egress_reset_state`` now
+excludes, and no later one was examined. The following were tried without
+closing it: the three property groups in separate runs (``fifo``,
+``no_drop``, ``content``), the FIFO rows checked one by one against the row
+before them instead of along one chain, abc pdr for 9 minutes (15 frames)
+and smtbmc with yices, bitwuzla and boolector. Invariants on the clock-gate
+latches and on the clock samples that ``multiclock`` adds were not tried.
+The three runs stay out of ``make formal`` and are run by
+``make formal-open``, which fails while they are undecided.
+
+The bounded run ``egress-fifo_bmc`` checks every property of this harness
+from reset to its depth, and the cover run reaches a full FIFO, a drop and a
+beat with ``DROP`` from reset. A sequence wrap from reset needs 65,536
+symbols of one carrier and is beyond any depth, so the wrap is covered by
+``tb-seq_wrap`` only.
 
 FIFO and beats
 ~~~~~~~~~~~~~~
@@ -1959,27 +2149,41 @@ tests, ``commit_disabled`` and ``disable_reenable``, still fail on their own
 checks, which expect ``COMMIT`` to read 0 within a few cycles of a direct
 apply. The large build was only linted with the new forms, not run.
 
+The spacing forms of the interpolator, the carrier loop and the demapper are
+in ``pzl_formal_itp_props``, ``pzl_formal_cpr_props`` and
+``pzl_formal_demap_props``, bound to ``pzl_interp``, ``pzl_cpr`` and
+``pzl_demap``. They take ``N`` and ``2N`` from the build. The drop report
+form ``pzl_formal_drop_events`` is in ``pzl_formal_egress_props``, bound to
+``pzl_ctx_egress``. On the small build these forms and all the others ran
+without a failure in ``backpressure``, ``random_mixed``, ``seq_wrap`` and
+``random_qpsk``. They have not been shown against a fault in simulation, and
+the large build was only linted with them.
+
 Limits
 ~~~~~~
 
 The proofs leave these gaps, which simulation covers with the concurrent
 forms and the tests named:
 
-* A full FIFO, a drop, a drop flag on a delivered beat, a non-zero
-  ``DROPS`` and a pointer or sequence wrap are beyond the FIFO depths
-  (``tb-backpressure``, ``tb-seq_wrap``). The FIFO depth (16) and the
-  sequence width (16 bits) are fixed constants of ``pzl_defs.vh``, so there
-  is no reduced-depth build to prove, and an inductive proof would need
-  invariants over the contents of the FIFO tile.
+* A sequence wrap is proved by the induction of the ``egress-*`` runs
+  only. No cover reaches it from reset, since that needs 65,536 symbols of
+  one carrier (``tb-seq_wrap``).
+* The ``egress-*`` proofs assume that a carrier never has more than
+  65,280 symbols written and not delivered. :doc:`interface` gives the
+  difference of two beats' ``SEQ`` after a drop as the number of dropped
+  symbols plus one, which a 16-bit ``SEQ`` holds only below 65,535 drops.
+  This bound is not stated in the specification.
+* The ``DROPS`` readback is proved only to 12 cycles on ``pzl_ctx``
+  (``ctx-drop_count``), which reaches no drop. That every drop is reported
+  by the egress is proved without a bound (``pzl_formal_drop_events``), but
+  not that ``pzl_ctx_stats`` counts every report (``tb-backpressure``).
 * Isolation is proved for ``pzl_ctx`` only, and for its beats to 8 cycles.
-  The units in front of it are covered by ``tb-isolation`` and the unit
-  tests, and no datapath block is abstracted for a proof of the chain.
-* The read-modify-write spacing is proved for the ingress count array and
-  the matched filter history only. The interpolator, detector, carrier loop
-  and demapper arrays, whose token timing depends on the timing NCO, are
-  checked in simulation by the spacing assertions of their unit checkers.
-  The FIFO proofs assume the spacing of the egress write word (no two
-  symbols of one carrier in consecutive cycles) instead of proving it.
+  No two-copy harness of a unit in front of it exists, and the whole chain
+  was not attempted, so their isolation rests on ``tb-isolation`` and the
+  unit tests.
+* The detector (``pzl_ted``) has no read-modify-write or spacing proof
+  (its unit checker's spacing assertions in simulation). The ``2N``
+  spacing of its output is assumed at the input of the carrier loop proof.
 * The commit proofs take the apply reports as free inputs, so the cycle in
   which a marked commit clears is proved from its report set, not from the
   sample counts of the ingress and the interpolator. Those cycle bounds are
@@ -1987,5 +2191,5 @@ forms and the tests named:
 * ``RING`` writes, ``DROPS`` clears and non-zero readback inputs are not
   part of any ``pzl_ctx`` proof. ``pzl_formal_shadow_lock`` does cover
   ``RING`` writes.
-* A run whose counterexample replay exceeds 420 s ends in ``TIMEOUT``
-  instead of ``FAIL``. ``make formal`` fails in both cases.
+* A run whose counterexample replay exceeds its time-out ends in
+  ``TIMEOUT`` instead of ``FAIL``. ``make formal`` fails in both cases.
