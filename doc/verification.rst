@@ -1423,8 +1423,8 @@ no ``COMMIT`` write sets their bits. Sequence continuity, FIFO reads, drop
 flags, drop reports and beat content are also stated on ``pzl_ctx_egress``
 alone, the part of ``pzl_ctx`` that holds the write words, the FIFOs and
 the output queue, with invariants for an unbounded proof. That induction
-does not close within the time-out, so these properties are bounded there
-too, at a depth that reaches full FIFOs and drops (`Output FIFO`_).
+does not close within the time-out, so full FIFOs, drops and the sequence
+wrap are still not proved (`Output FIFO`_).
 
 A proof of isolation through the chain was not attempted, neither on the
 whole chain nor as a two-copy proof per unit in front of ``pzl_ctx``. The
@@ -1696,17 +1696,18 @@ duplicated valid pipelines with the main one.
 Output FIFO
 ~~~~~~~~~~~
 
-The unbounded FIFO proofs run on ``pzl_ctx_egress`` alone. It holds the
-per-carrier write word (drop flag, sequence number and write pointer), the
-FIFO counts and read pointers, the FIFO tile, the round-robin read and the
-three-entry output queue, and ``pzl_ctx`` connects it directly between the
-``dmp_*`` token and ``m_axis``. The ``cone`` check shows that no other input
-of ``pzl_ctx`` reaches the beats, so the properties proved here hold for the
-beats of ``pzl_ctx``. The harness drives tokens of carriers 0 and 1 with any
-content and holds the other six idle. It excludes only two symbols of one
-carrier in consecutive cycles, which ``pzl_formal_dmp_token_spacing``
-proves from the ``2N`` spacing at the demapper input. The sink is free, or held ready when the sink
-mode chosen in the first cycle is "no backpressure".
+The FIFO harness for an unbounded proof runs on ``pzl_ctx_egress`` alone.
+It holds the per-carrier write word (drop flag, sequence number and write
+pointer), the FIFO counts and read pointers, the FIFO tile, the round-robin
+read and the three-entry output queue, and ``pzl_ctx`` connects it directly
+between the ``dmp_*`` token and ``m_axis``. The ``cone`` check shows that no
+other input of ``pzl_ctx`` reaches the beats, so a property proved here
+holds for the beats of ``pzl_ctx``. The harness drives tokens of carriers 0
+and 1 with any content and holds the other six idle. It excludes only two
+symbols of one carrier in consecutive cycles, which
+``pzl_formal_dmp_token_spacing`` proves from the ``2N`` spacing at the
+demapper input. The sink is free, or held ready when the sink mode chosen in
+the first cycle is "no backpressure".
 
 One restriction applies: a carrier never has more than 65,280 symbols
 written and not yet delivered (``OPEN_LIMIT``). A beat carries a 16-bit
@@ -1771,14 +1772,16 @@ closing it: the three property groups in separate runs (``fifo``,
 before them instead of along one chain, abc pdr for 9 minutes (15 frames)
 and smtbmc with yices, bitwuzla and boolector. Invariants on the clock-gate
 latches and on the clock samples that ``multiclock`` adds were not tried.
-The three runs stay out of ``make formal`` and are run by
+The cover run ``egress-fifo_cover`` looks for a full FIFO, a drop, a beat
+with ``DROP`` and a drop of carrier 1 after one of carrier 0. These need
+about 35 cycles (70 solver steps) from reset. The cover run took 4 minutes
+to reach 27 solver steps with yices and 2 minutes to reach 29 with
+bitwuzla, and a bounded check of the properties with abc bmc3 took 42 s for
+22 steps, each further step taking longer, so no depth that reaches a full
+FIFO fits the time-out. A sequence wrap from reset
+needs 65,536 symbols of one carrier and is beyond any depth. The three
+proofs and the cover run stay out of ``make formal`` and are run by
 ``make formal-open``, which fails while they are undecided.
-
-The bounded run ``egress-fifo_bmc`` checks every property of this harness
-from reset to its depth, and the cover run reaches a full FIFO, a drop and a
-beat with ``DROP`` from reset. A sequence wrap from reset needs 65,536
-symbols of one carrier and is beyond any depth, so the wrap is covered by
-``tb-seq_wrap`` only.
 
 FIFO and beats
 ~~~~~~~~~~~~~~
@@ -1913,6 +1916,24 @@ parallel on the shared machine, and vary with its load.
      - Unbounded, k-induction over 6 cycles
      - smtbmc yices
      - 16 s
+   * - ``rmw-interp``
+     - ``itp_context_rmw``, ``itp_token_spacing`` and their invariants,
+       carriers 0 to 7
+     - Unbounded, k-induction over 2 cycles
+     - smtbmc bitwuzla
+     - @RMW_INTERP@ s
+   * - ``rmw-cpr``
+     - ``cpr_context_rmw``, ``cpr_token_spacing`` and their invariants,
+       carriers 0 to 7
+     - Unbounded, k-induction over 2 cycles
+     - smtbmc bitwuzla
+     - @RMW_CPR@ s
+   * - ``rmw-demap``
+     - ``dmp_average_rmw``, ``dmp_amp_rmw``, ``dmp_scale_rmw``,
+       ``dmp_token_spacing`` and their invariants, carriers 0 to 7
+     - Unbounded, k-induction over 2 cycles
+     - smtbmc bitwuzla
+     - @RMW_DEMAP@ s
    * - ``ctx-fifo``
      - ``sequence``, ``fifo_read``, ``drop_flag``, ``no_drop``
      - Bounded, 11 cycles
@@ -1940,7 +1961,8 @@ parallel on the shared machine, and vary with its load.
      - 106 s
    * - ``commit-commit_cover``, ``commit-commit_drain_cover``,
        ``commit-shadow_cover``, ``spacing-ingress_cover``,
-       ``spacing-mf_cover``, ``ctx-fifo_cover``, ``iso-cover``
+       ``spacing-mf_cover``, ``rmw-interp_cover``, ``rmw-cpr_cover``,
+       ``rmw-demap_cover``, ``ctx-fifo_cover``, ``iso-cover``
      - The covers listed below
      - Cover
      - smtbmc yices
@@ -2001,6 +2023,21 @@ carrier 0 alone.
      - 30
      - A history read and an output token of a carrier exactly ``N``
        cycles after its previous one
+   * - ``rmw-interp_cover``
+     - 30
+     - A context read and an output sample of a carrier exactly ``N``
+       cycles after its previous one
+   * - ``rmw-cpr_cover``
+     - 40
+     - A context read and an output symbol of a carrier exactly ``2N``
+       cycles after its previous one
+   * - ``rmw-demap_cover``
+     - 25
+     - An average read of a carrier exactly ``2N`` cycles after its
+       previous one. An output symbol exactly ``2N`` cycles after the
+       previous one needs about 70 cycles, and a cover run with bitwuzla
+       had reached 54 cycles (109 solver steps) when it ran out of its
+       time-out, so that cover is left out
    * - ``ctx-fifo_cover``
      - 12
      - A beat of each carrier, the tracked beat and a stalled beat
@@ -2038,7 +2075,8 @@ the k-induction fail, either in its base case or, as ``UNKNOWN``, in its
 induction step. To name the property that a fault breaks, each was run again
 as a bounded check from reset without the invariants (``SPEC_ONLY``), with
 abc bmc3 to 230 cycles for the commit unit and with smtbmc to 30 cycles for
-the spacing harnesses, and the first failure is listed. The faults of the
+the spacing harnesses (smtbmc with bitwuzla for the interpolator, carrier
+loop and demapper), and the first failure is listed. The faults of the
 ``pzl_ctx`` proofs are planted at its ports, between the unit and the
 harness, and their runs use two solver steps per clock cycle.
 
@@ -2087,6 +2125,16 @@ harness, and their runs use two solver steps per clock cycle.
    * - ``pzl_formal_mf_token_spacing``
      - Output valid also raised from stage 1
      - Solver step 5
+   * - ``pzl_formal_itp_token_spacing``
+     - ``itp_valid`` also raised from ``strobe_pipe`` stage 9
+     - Solver step 25
+   * - ``pzl_formal_cpr_context_rmw``
+     - Context write-back moved from s14 to s15
+     - Solver step 35
+   * - ``pzl_formal_dmp_average_rmw``
+     - Average write-back moved from d10 to d16
+       (``PZL_DMP_AVG_WRITE_STAGE`` = 16)
+     - Solver step 35
    * - ``pzl_formal_sequence``
      - ``SEQ`` of carrier 0 one lower when it is 2, so a number repeats
      - Solver step 13
@@ -2165,18 +2213,21 @@ Limits
 The proofs leave these gaps, which simulation covers with the concurrent
 forms and the tests named:
 
-* A sequence wrap is proved by the induction of the ``egress-*`` runs
-  only. No cover reaches it from reset, since that needs 65,536 symbols of
-  one carrier (``tb-seq_wrap``).
+* A full FIFO, a drop, a drop flag on a delivered beat, a non-zero
+  ``DROPS`` and a pointer or sequence wrap are reached by no proof
+  (``tb-backpressure``, ``tb-seq_wrap``). The invariants that would cover
+  them are written for ``pzl_ctx_egress``, but their induction does not
+  close (`Output FIFO`_).
 * The ``egress-*`` proofs assume that a carrier never has more than
   65,280 symbols written and not delivered. :doc:`interface` gives the
   difference of two beats' ``SEQ`` after a drop as the number of dropped
   symbols plus one, which a 16-bit ``SEQ`` holds only below 65,535 drops.
   This bound is not stated in the specification.
 * The ``DROPS`` readback is proved only to 12 cycles on ``pzl_ctx``
-  (``ctx-drop_count``), which reaches no drop. That every drop is reported
-  by the egress is proved without a bound (``pzl_formal_drop_events``), but
-  not that ``pzl_ctx_stats`` counts every report (``tb-backpressure``).
+  (``ctx-drop_count``), which reaches no drop. ``pzl_formal_drop_events``
+  is open with the other egress properties, and that ``pzl_ctx_stats``
+  counts every drop report is checked only in simulation
+  (``tb-backpressure``).
 * Isolation is proved for ``pzl_ctx`` only, and for its beats to 8 cycles.
   No two-copy harness of a unit in front of it exists, and the whole chain
   was not attempted, so their isolation rests on ``tb-isolation`` and the

@@ -3,21 +3,18 @@ fifo prove
 no_drop prove
 content prove
 fifo_cover cover
-fifo_bmc bmc
 
 [options]
 prove: mode prove
 cover: mode cover
 multiclock on
 prove: depth 4
-bmc: depth 100
 fifo_cover: depth 100
 timeout 600
 
 [engines]
 prove: smtbmc bitwuzla
-cover: smtbmc bitwuzla
-bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_verilog -formal pzl_formal_clock.v
@@ -25,7 +22,6 @@ fifo: read_slang -D CHECK_FIFO -f pzl_formal_egress.f
 no_drop: read_slang -D CHECK_NO_DROP -f pzl_formal_egress.f
 content: read_slang -D CHECK_CONTENT -f pzl_formal_egress.f
 fifo_cover: read_slang -D COVER -f pzl_formal_egress.f
-fifo_bmc: read_slang -D SPEC_ONLY -D CHECK_FIFO -D CHECK_NO_DROP -D CHECK_CONTENT -f pzl_formal_egress.f
 prep -top pzl_formal_egress
 techmap t:$shiftx t:$bmux t:$demux
 opt -fast

@@ -226,7 +226,6 @@ module pzl_formal_demap (
     if (checking) begin
       pzl_formal_cover_dmp_rmw: cover (average_read && average_read_slot == 3'd1
                                        && g_carrier[1].since == 7'(SPACING));
-      pzl_formal_cover_dmp_token: cover (dmp_valid && dmp_slot == 3'd2 && g_carrier[2].since_out == 7'(SPACING));
     end
   end
 `endif

@@ -11,7 +11,7 @@ prove: mode prove
 cover: mode cover
 multiclock on
 demap: depth 4
-demap_cover: depth 150
+demap_cover: depth 50
 cpr: depth 4
 cpr_cover: depth 80
 interp: depth 4
@@ -19,7 +19,8 @@ interp_cover: depth 60
 timeout 420
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_verilog -formal pzl_formal_clock.v
