@@ -1898,67 +1898,67 @@ parallel on the shared machine, and vary with its load.
        invariants, carriers 0 to 7
      - Unbounded, k-induction over 2 cycles
      - smtbmc yices
-     - 7 s
+     - 4 s
    * - ``commit-shadow``
      - ``shadow_lock``, carriers 0 to 7
      - Unbounded, k-induction over 3 cycles
      - smtbmc yices
-     - 160 s
+     - 87 s
    * - ``spacing-ingress``
      - ``ing_slot_spacing``, ``ing_count_rmw``, ``ing_token_spacing`` and
        their invariants, carriers 0 to 7
      - Unbounded, k-induction over 6 cycles
      - smtbmc yices
-     - 8 s
+     - 6 s
    * - ``spacing-mf``
      - ``mf_history_rmw``, ``mf_token_spacing`` and their invariants,
        carriers 0 to 7
      - Unbounded, k-induction over 6 cycles
      - smtbmc yices
-     - 16 s
+     - 9 s
    * - ``rmw-interp``
      - ``itp_context_rmw``, ``itp_token_spacing`` and their invariants,
        carriers 0 to 7
      - Unbounded, k-induction over 2 cycles
      - smtbmc bitwuzla
-     - @RMW_INTERP@ s
+     - 60 s
    * - ``rmw-cpr``
      - ``cpr_context_rmw``, ``cpr_token_spacing`` and their invariants,
        carriers 0 to 7
      - Unbounded, k-induction over 2 cycles
      - smtbmc bitwuzla
-     - @RMW_CPR@ s
+     - 13 s
    * - ``rmw-demap``
      - ``dmp_average_rmw``, ``dmp_amp_rmw``, ``dmp_scale_rmw``,
        ``dmp_token_spacing`` and their invariants, carriers 0 to 7
      - Unbounded, k-induction over 2 cycles
      - smtbmc bitwuzla
-     - @RMW_DEMAP@ s
+     - 54 s
    * - ``ctx-fifo``
      - ``sequence``, ``fifo_read``, ``drop_flag``, ``no_drop``
      - Bounded, 11 cycles
      - abc bmc3
-     - 77 s
+     - 26 s
    * - ``ctx-content``
      - ``content``
      - Bounded, 12 cycles
      - abc bmc3
-     - 84 s
+     - 28 s
    * - ``ctx-drop_count``
      - ``drop_count``
      - Bounded, 12 cycles
      - abc bmc3
-     - 86 s
+     - 35 s
    * - ``iso-beats``
      - ``iso_beats``
      - Bounded, 8 cycles
      - abc bmc3
-     - 71 s
+     - 32 s
    * - ``iso-config``
      - ``iso_config``
      - Bounded, 12 cycles
      - abc bmc3
-     - 106 s
+     - 52 s
    * - ``commit-commit_cover``, ``commit-commit_drain_cover``,
        ``commit-shadow_cover``, ``spacing-ingress_cover``,
        ``spacing-mf_cover``, ``rmw-interp_cover``, ``rmw-cpr_cover``,
@@ -1966,7 +1966,7 @@ parallel on the shared machine, and vary with its load.
      - The covers listed below
      - Cover
      - smtbmc yices
-     - 11, 162, 11, 13, 14, 61 and 29 s
+     - 8, 93, 5, 9, 10, 212, 15, 28, 31 and 19 s
 
 The commit and spacing proofs hold in every reachable state, so they need
 no depth argument. They close within a few cycles because the invariants
@@ -2061,24 +2061,33 @@ PASS, unbounded, k-induction over 2 cycles``. It fails when any run fails,
 ends in an error or a time-out (420 s per task), or leaves a property
 without a result. An induction that does not close is reported by
 SymbiYosys as ``UNKNOWN`` and fails too. Each run's log and counterexample
-are in ``build/formal/<run>``. One ``make formal`` of the 17 runs took 8.1
-minutes (485 s) of wall-clock time with ``FORMAL_JOBS`` = 2 on the shared
-machine.
+are in ``build/formal/<run>``. One ``make formal`` of the 23 runs took 7.6
+minutes (457 s) of wall-clock time with ``FORMAL_JOBS`` = 2 on the shared
+machine. ``make formal-open`` runs the four ``egress-*`` runs the same way
+and fails while their induction does not close.
 
 Planted faults
 ~~~~~~~~~~~~~~
 
-Each property was shown once to catch a fault, on a copy of the tree under
+Each property of the commit, ingress, matched filter and ``pzl_ctx``
+proofs was shown once to catch a fault, on a copy of the tree under
 ``build/fault`` that is never committed. The faults of the commit and spacing
 proofs are one-line changes to a copy of the RTL. Every such fault also made
 the k-induction fail, either in its base case or, as ``UNKNOWN``, in its
 induction step. To name the property that a fault breaks, each was run again
 as a bounded check from reset without the invariants (``SPEC_ONLY``), with
 abc bmc3 to 230 cycles for the commit unit and with smtbmc to 30 cycles for
-the spacing harnesses (smtbmc with bitwuzla for the interpolator, carrier
-loop and demapper), and the first failure is listed. The faults of the
+the spacing harnesses, and the first failure is listed. The faults of the
 ``pzl_ctx`` proofs are planted at its ports, between the unit and the
 harness, and their runs use two solver steps per clock cycle.
+
+For the interpolator, carrier loop and demapper, one property each was shown
+against a fault, on a copy of the RTL outside the tree, and only in the
+bounded form, with smtbmc and bitwuzla to 25, 30 and 25 cycles, not against
+the induction. ``pzl_formal_itp_context_rmw``,
+``pzl_formal_cpr_token_spacing``, ``pzl_formal_dmp_amp_rmw``,
+``pzl_formal_dmp_scale_rmw`` and ``pzl_formal_dmp_token_spacing`` have not
+been shown against a fault.
 
 .. list-table::
    :header-rows: 1
