@@ -1655,8 +1655,8 @@ changed.
        are read and written back
 
 With the timing NCO cut, the interpolator strobes any subset of its input
-samples, which includes every sequence the NCO can produce. No cut value
-feeds a valid, a slot or an address, so a cut removes no case of the
+samples, which includes every sequence the NCO can produce. No other cut
+value feeds a valid, a slot or an address, so a cut removes no case of the
 spacing properties. The detector (``pzl_ted``) has no spacing proof.
 
 .. list-table::
@@ -1763,25 +1763,27 @@ that closed would cover full FIFOs, drops, pointer wraps and the wrap of the
 sequence number from 65,535 to 0. It does not close. The invariants and
 the properties hold in the base case to 2 cycles (4 solver steps). The
 induction step over 2 cycles gave no result: bitwuzla reached the 600 s
-time-out, and runs with yices were stopped after 10 to 15 minutes. Over 1 cycle the
-step has counterexamples. The first one found had the unit in reset while
-the model had counted symbols, which ``pzl_formal_egress_reset_state`` now
-excludes, and no later one was examined. The following were tried without
-closing it: the three property groups in separate runs (``fifo``,
-``no_drop``, ``content``), the FIFO rows checked one by one against the row
-before them instead of along one chain, abc pdr for 9 minutes (15 frames)
-and smtbmc with yices, bitwuzla and boolector. Invariants on the clock-gate
-latches and on the clock samples that ``multiclock`` adds were not tried.
+time-out on the ``fifo`` task, and later forms of the harness were stopped
+after 5 to 15 minutes with bitwuzla and yices. Over 1 cycle the step has
+counterexamples. The first one found had the unit in reset while the model
+had counted symbols, which ``pzl_formal_egress_reset_state`` now excludes,
+and no later one was examined. The following were tried without closing
+it: the three property groups in separate runs (``fifo``, ``no_drop``,
+``content``), the FIFO rows checked one by one against the row before them
+instead of along one chain, abc pdr for 9 minutes (15 frames) and smtbmc
+with yices, bitwuzla and boolector. Invariants on the clock-gate latches
+and on the clock samples that ``multiclock`` adds were not tried.
+
 The cover run ``egress-fifo_cover`` looks for a full FIFO, a drop, a beat
 with ``DROP`` and a drop of carrier 1 after one of carrier 0. These need
 about 35 cycles (70 solver steps) from reset. The cover run took 4 minutes
 to reach 27 solver steps with yices and 2 minutes to reach 29 with
-bitwuzla, and a bounded check of the properties with abc bmc3 took 42 s for
-22 steps, each further step taking longer, so no depth that reaches a full
-FIFO fits the time-out. A sequence wrap from reset
-needs 65,536 symbols of one carrier and is beyond any depth. The three
-proofs and the cover run stay out of ``make formal`` and are run by
-``make formal-open``, which fails while they are undecided.
+bitwuzla, and a bounded check of the properties with abc bmc3 took 42 s
+for 22 steps, each further step taking longer, so no depth that reaches a
+full FIFO fits the time-out. A sequence wrap from reset needs 65,536
+symbols of one carrier and is beyond any depth. The three proofs and the
+cover run stay out of ``make formal`` and are run by ``make formal-open``,
+which fails while they are undecided.
 
 FIFO and beats
 ~~~~~~~~~~~~~~
