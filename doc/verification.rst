@@ -2215,8 +2215,9 @@ in ``pzl_formal_itp_props``, ``pzl_formal_cpr_props`` and
 form ``pzl_formal_drop_events`` is in ``pzl_formal_egress_props``, bound to
 ``pzl_ctx_egress``. On the small build these forms and all the others ran
 without a failure in ``backpressure``, ``random_mixed``, ``seq_wrap``,
-``random_qpsk``, ``isolation``, ``gaps``, ``reconfig`` and ``resync``. They have not been shown against a fault in simulation, and
-the large build was only linted with them.
+``random_qpsk``, ``isolation``, ``gaps``, ``reconfig`` and ``resync``. They
+have not been shown against a fault in simulation, and the large build was
+only linted with them.
 
 Limits
 ~~~~~~
