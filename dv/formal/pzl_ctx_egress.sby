@@ -1,0 +1,35 @@
+[tasks]
+fifo prove
+no_drop prove
+content prove
+fifo_cover cover
+
+[options]
+prove: mode prove
+cover: mode cover
+multiclock on
+prove: depth 4
+fifo_cover: depth 100
+timeout 600
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc yices
+
+[script]
+read_verilog -formal pzl_formal_clock.v
+fifo: read_slang -D CHECK_FIFO -f pzl_formal_egress.f
+no_drop: read_slang -D CHECK_NO_DROP -f pzl_formal_egress.f
+content: read_slang -D CHECK_CONTENT -f pzl_formal_egress.f
+fifo_cover: read_slang -D COVER -f pzl_formal_egress.f
+prep -top pzl_formal_egress
+techmap t:$shiftx t:$bmux t:$demux
+opt -fast
+setundef -anyseq
+
+[files]
+rtl ../../rtl
+tech ../tech
+pzl_formal_clock.v
+pzl_formal_egress.sv
+pzl_formal_egress.f
