@@ -144,7 +144,7 @@ configuration moved into per-carrier arrays, and were not run again.
 | same, mu = 1, 10 dB | within 1 dB | -0.52 to +0.15 dB (earlier RTL) | `tgt-timing-jitter-long-p1_10db` |
 | same, mu = 0, 5 dB and 10 dB | within 1 dB | -0.02 to +0.05 dB (earlier RTL) | `tgt-timing-jitter-long-0_5db`, `-0_10db` |
 | same, mu = -1, 5 dB and 10 dB | within 1 dB | -0.01 to +0.01 dB (earlier RTL) | `tgt-timing-jitter-long-m1_5db`, `-m1_10db` |
-| Lock time, 4-PSK, roll-off 0.1, BLT 1e-3, 7 dB, \|dfT\| up to 1e-2, reset registers, 64 trials per mu | 95% lock within 8,000 symbols, no false lock | mu = 0: 64 of 64 (median 2,642, slowest 4,484 symbols), no false lock. mu = -1: 64 of 64 (median 2,550, slowest 3,417), no false lock. mu = 1: 62 of 64 (median 2,895), 5,314 false-lock symbols | `tgt-carrier-lock` (small build) |
+| Lock time, 4-PSK, roll-off 0.1, BLT 1e-3, 7 dB, \|dfT\| up to 1e-2, reset registers, 64 trials per mu | 95% lock within 8,000 symbols, no false lock | mu = 0: 64 of 64 (median 2,564, slowest 3,069 symbols), no false lock. mu = -1: 64 of 64 (median 2,540, slowest 3,138), no false lock. mu = 1: 63 of 64 (median 2,664), 3,468 false-lock symbols | `tgt-carrier-lock` (small build) |
 | 8-PSK implementation loss at SER 1e-2, roll-off 0.1, mu = 1 | at most 0.3 dB, no slip | 0.26 dB at 2.2 and 0.14 dB at 4.0 samples per symbol, no rotation change (1.16 to 1.28 and 1.06 to 1.13 times the float receiver's symbol error rate) | `tgt-carrier-loss` (small build) |
 | same, mu = -1 | at most 0.3 dB, no slip | 0.09 dB at 2.2, 0.11 dB at 4.0, no slip (earlier RTL) | `tgt-carrier-loss-mum1` (small build) |
 | Loss breakdown, mu = 1, 2.2 / 4.0 samples per symbol | (diagnosis) | matched filter 0.000 / 0.001, interpolator 0.004 / 0.001, timing loop 0.200 / 0.078, carrier loop 0.038 / 0.039, both loops 0.240 / 0.123 dB, no slip | `tgt-loss-steps` (bit-exact model, small build) |
@@ -152,7 +152,7 @@ configuration moved into per-carrier arrays, and were not run again.
 | 16-APSK LLR sign errors at 18 dB, RING 0x292, 0x326, 0x7FF | within 3 sigma of an ideal float receiver's bit errors, counted in the same rotation | met on b2 and b3 at every ratio; missed on b0 at 0x292 (17 against a limit of 16.5), on b0 at 0x326 (12 against 11.7) and on b0 and b1 at 0x7FF (10 and 10 against 10.0 and 8.2) | `tgt-llr` (small build) |
 | 8-PSK slip at low Es/N0 | lock drops within the stated bound (860 symbols at the reset `CLOCK`), reacquires within 8,000 symbols on every carrier | lock falls within 0 to 217 symbols on 8 of 8 carriers and returns within 1,926 to 6,562 symbols on 7 of 8 (the eighth at 8,293); 56 to 180 symbols with lock set outside the bounds before the fall | `tgt-slip` (small build) |
 | Carrier lock after loss of signal | falls within the stated bound | 134 symbols at the reset `CLOCK` on 8 of 8 carriers | `unit-cpr` |
-| Noise for 20,000 symbols, then signal | locks within the lock-time target | 8 of 8, slowest 4,574 symbols (earlier RTL, roll-off 0.35) | `tgt-carrier-onset` (small build) |
+| Noise for 20,000 symbols, then signal | locks within the lock-time target, no false lock | 8 of 8 lock, slowest 3,077 symbols; the three mu = 1 trials have 931 false-lock symbols | `tgt-carrier-onset` (small build) |
 | Es/N0 and frequency readback | against the generator's truth | ESN0 within 0.67 dB from 6 to 18 dB, FREQ within 4e-5 turn per symbol | `tgt-estimator` (small build) |
 | Clock at the slow corner, before placement | 2,353 ps | +399 ps at the top, every unit and sub-block positive at 32 carriers; the small build was not synthesized again | `make synth` |
 | Cells, large build | about 150,000 (guide) | 409,381 (65,149 flops, 34 tiles, 1,202 clock gates); 406,246 before the active configuration moved into arrays | `make synth-pzl_demod` |
@@ -174,32 +174,44 @@ built. Tests that are expected to fail are also named in
 `dv/known_issues.txt` for the test runner.
 
 * Lock-time target missed with mu = 1 (`tgt-carrier-lock`,
-  `tgt-lock-short`): at roll-off 0.1, 62 of 64 trials lock within 8,000
-  symbols, and 5,314 symbols have both lock bits set while the true timing
-  error is outside the bounds. The mu = 1 loop wanders to about 0.1 symbol
-  at this roll-off, and the timing lock statistic (the mean deviation of
-  the on-time power) cannot tell that from correct timing. With mu = 0 and
-  mu = -1 the target is met. Two design attempts were made.
-* 8-PSK implementation loss with mu = 1 (`tgt-carrier-loss`): 0.31 dB at
-  2.2 samples per symbol against 0.3 dB, and slips at 4.0 samples per
-  symbol at 14.25 dB. The slips at 4.0 are a timing hang-up near half a
-  symbol before timing lock (`make tgt-loss-steps`). With mu = -1 the
-  target was met on the earlier RTL (`tgt-carrier-loss-mum1`). Two design
-  attempts were made. A Farrow filter designed for the matched filter's
-  passband (an estimated 0.025 dB at 2.2) was written but not taken, because its
-  constant multipliers took `pzl_interp` to 42,287 cells, over the layout
-  limit.
-* 8-PSK cycle slip (`tgt-slip`): carrier lock falls after a provoked phase
-  step, but 4 of 8 carriers do not relock within 8,000 symbols, and lock
-  stays set for 38 to 200 symbols outside the bounds before it falls. The
-  decision-directed frequency detector has almost no slope for 8-PSK at
-  this Es/N0, so reacquisition rests on the PLL drifting. A differential
-  detector on the previous stripped symbol is the candidate fix. The
-  specification states a lock drop bound after loss of signal (134 symbols
-  at the reset `CLOCK`) but none after a slip, so the test uses its own
-  limit of 2,000 symbols.
-* 16-APSK LLR signs (`tgt-llr`): at the two lower ring ratios b0 and b1
-  have up to about twice the float receiver's sign errors.
+  `tgt-lock-short`, `tgt-carrier-onset`): at roll-off 0.1, 63 of 64 trials
+  lock within 8,000 symbols, but 3,468 symbols have both lock bits set
+  while the true timing error is outside the bounds. Most of them come more
+  than 1,500 symbols after lock, in slow wanders of the mu = 1 loop to 0.12
+  to 0.2 symbol that last 300 to 600 symbols. This is the self-noise of the
+  original Gardner detector at this roll-off, and a lock statistic from the
+  power of the interpolants cannot tell it from correct timing at 7 dB
+  within a few hundred symbols. Halving or quartering the loop bandwidth
+  after lock made it worse. With mu = 0 and mu = -1 the target is met. Two
+  design attempts were made, the timing lock detector in the first and the
+  half-symbol hop with these measurements in the second.
+* 8-PSK cycle slip (`tgt-slip`): after the provoked step `CLOCK` falls
+  within the specified 860 symbols on every carrier and returns within
+  8,000 symbols of its fall on 7 of 8 (the eighth, a step of 0.008 cycle
+  per symbol, at 8,293). Lock stays set for 56 to 180 symbols outside the
+  bounds before it falls, a time set by the lock metric's averaging. The
+  folded differential frequency detector has more slope than the earlier
+  decision-directed one, but noise at 11 dB still carries the 8-PSK
+  product across its fold. The same limit shows in `unit-cpr-low-snr`
+  (one of eight carriers hands over at symbol 8,099). Two design attempts
+  were made. A faster lock metric (`CLOCK` AVG = 7) shortened the fall but
+  dropped lock before the step and was not taken.
+* 16-APSK LLR signs (`tgt-llr`): b0 at 0x292 (17 against a limit of 16.5)
+  and 0x326 (12 against 11.7) and b0 and b1 at 0x7FF (10 and 10 against
+  10.0 and 8.2) exceed the float receiver by more than three sigma.
+  Measured on the bit-exact model with one quantity at a time set to its
+  true value, the excess comes from the timing loop first (mostly the
+  detector's self-noise, which remains without channel noise) and the
+  carrier loop's phase jitter second. The demapper's amplitude, radii,
+  Es/N0 scaling and the AGC were excluded. An inner-ring weight of 1 in
+  tracking and a halved timing bandwidth after lock lowered the excess to
+  about 1.6 times the float receiver on the model but do not close the
+  target, and were not taken. Two design attempts were made.
+* A 16-APSK carrier whose frequency estimate sits at the acquisition limit
+  of 1/32 turn per symbol with the opposite offset sees an error next to
+  the fold of its grid and locks slowly (4,000 to 9,600 symbols in a
+  floating-point model of the loop, design review DR-22). No test starts a
+  carrier there.
 * The M2M4 estimate reads up to 0.8 dB high on 16-APSK at 18 dB with the
   reset `EST`. The floating-point M2M4 shows the same bias.
 * Layout: `make pnr` passed on `pzl_ingress` (before its stage banks were
