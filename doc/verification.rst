@@ -899,12 +899,9 @@ acquire timing or carrier phase at 18 dB.
 Results
 ~~~~~~~
 
-Every run below matched the model in every beat and readback, and the
-probe's beats equalled the design's. On this revision the testbench stops
-at the first commit on the bound property ``pzl_formal_pending_idle``, which
-still expects the commit of an idle carrier to clear within two cycles, so
-these results were taken by the target script on a testbench binary built
-without that one property.
+The runs below are from the design with the passband Farrow filter, the
+half-symbol hop and the folded frequency detector. Every run matched the
+model in every beat and readback.
 
 .. list-table::
    :header-rows: 1
@@ -915,57 +912,47 @@ without that one property.
      - Result
    * - 8-PSK loss, 2.2 samples per symbol
      - ``tgt-carrier-loss``
-     - Missed, 0.48 dB, without cycle slips. The design has 1.30 to 1.56
+     - Met, 0.26 dB without a rotation change. The design has 1.16 to 1.28
        times the float receiver's symbol error rate
    * - 8-PSK loss, 4 samples per symbol
      - ``tgt-carrier-loss``
-     - Missed. The carrier at 14.25 dB slips 15 times (symbol error rate
-       9.7e-2), which voids the fit. The three carriers without slips have
-       1.07 to 1.18 times the float receiver's symbol error rate
+     - Met, 0.14 dB without a rotation change, 1.06 to 1.13 times the float
+       receiver's symbol error rate
    * - Lock time
      - ``tgt-carrier-lock``
-     - Missed. None of the 192 trials locks (64 for each mu), because
-       ``TLOCK`` is never set at roll-off 0.1 with the reset registers.
-       There is no false lock
+     - Met for mu = 0 (64 of 64, median 2,564 and slowest 3,069 symbols)
+       and mu = -1 (64 of 64, median 2,540, slowest 3,138), without false
+       lock. Missed for mu = 1: 63 of 64 lock (median 2,664), and 3,468
+       symbols have both lock bits set outside the bounds
    * - Lock time, seed 1
      - ``tgt-lock-short``
-     - Missed. None of the 8 trials locks (three with mu = 1, three with
-       mu = 0, two with mu = -1), because ``TLOCK`` is never set. Over the
-       second half of the run the true timing error is 0.012 to 0.055
-       symbol rms and the phase error 1.7 to 2.2 degrees rms, and ``CLOCK``
-       is set for 88% to 95% of the symbols. There is no false lock
+     - Every trial locks. The mu = 1 trials have 337 false-lock symbols
    * - Noise, then signal
      - ``tgt-carrier-onset``
-     - Missed. None of the 8 trials locks after the onset, because
-       ``TLOCK`` is never set, and there is no false lock
+     - Every trial locks after the onset, the slowest at 3,077 symbols. The
+       mu = 1 trials have 931 false-lock symbols
    * - Modulation switch
      - ``tgt-switch``
-     - Missed. Neighbours are identical and no LLR sign disagrees with
-       ``HARD``. ``CLOCK`` of the switched carrier falls for 299 of the
-       first 9,000 symbols after the switch, the last time at symbol 8,750,
-       and the fresh 16-APSK carrier drops ``CLOCK`` on the same stream as
-       well. From symbol 8,750 the symbol error rate is 6.01e-2 (138 of
-       2,297), against 5.92e-2 (136) for the fresh carrier
+     - Passed. Both lock bits are held from the switch on, and the symbol
+       error rate is 4.81e-2 against 4.76e-2 for the fresh carrier (sigma
+       2.1e-3)
    * - Cycle slip
      - ``tgt-slip``
-     - Missed. ``CLOCK`` falls 80 to 238 symbols after the step and the
-       sequence numbers stay consecutive on every carrier, but ``CLOCK``
-       returns within 8,000 symbols of its fall on only five of eight
-       carriers (the others after 8,539 and 10,560 symbols, and never).
-       Every carrier has 38 to 200 false-lock symbols between the step and
-       the fall of ``CLOCK``
+     - Missed. ``CLOCK`` falls 0 to 217 symbols after the step, within the
+       bound of 860, and the sequence numbers stay consecutive, but
+       ``CLOCK`` returns within 8,000 symbols of its fall on seven of eight
+       carriers (1,926 to 6,562 symbols, the eighth at 8,293). Every
+       carrier has 56 to 180 false-lock symbols between the step and the
+       fall
    * - Estimator readback
      - ``tgt-estimator``
-     - Passed. At the last point ``ESN0`` is within 0.68 dB from 6 to
+     - Passed. At the last point ``ESN0`` is within 0.67 dB from 6 to
        18 dB, ``FREQ`` within 4e-5 cycle per symbol, and ``CSTATUS`` shows
-       both locks without acquisition. The noise-only carrier reads
-       -10.3 dB and the all-zero carrier the held default
+       both locks without acquisition
    * - LLRs, ``llr_all``
      - ``tgt-llr``
-     - Missed on the 16-APSK carrier at 18 dB, which has 7 sign errors on
-       ``b0`` in 3,142 symbols against 1 for the float receiver (limit 4).
-       Every other carrier and bit is within its limit, and the mean
-       ``|LLR|`` of BPSK and QPSK is within 4% of the expected value
+     - Every carrier and bit is within its limit, and the mean ``|LLR|`` of
+       BPSK and QPSK is within 3% of the expected value
    * - LLRs, ``llr_apsk``
      - ``tgt-llr``
      - Missed, see the table below
@@ -982,25 +969,25 @@ without that one property.
      - ``b3``
      - Result
    * - 0x292
-     - 33,009
-     - 26 (8)
-     - 34 (10)
-     - 23 (11)
+     - 33,008
+     - 17 (8)
+     - 19 (10)
+     - 11 (11)
      - 14 (9)
-     - ``b0`` to ``b2`` over the limit
+     - ``b0`` over the limit
    * - 0x326
-     - 29,569
-     - 24 (6)
-     - 25 (5)
-     - 24 (26)
-     - 42 (16)
-     - ``b0``, ``b1`` and ``b3`` over the limit
+     - 28,703
+     - 12 (5)
+     - 10 (6)
+     - 19 (16)
+     - 37 (24)
+     - ``b0`` over the limit
    * - 0x7FF
-     - 19,702
-     - 17 (5)
-     - 17 (3)
-     - 719 (683)
-     - 695 (644)
+     - 19,427
+     - 10 (4)
+     - 10 (3)
+     - 690 (671)
+     - 673 (637)
      - ``b0`` and ``b1`` over the limit
 
 The float receiver's count is in parentheses.
