@@ -164,7 +164,7 @@ configuration moved into per-carrier arrays, and were not run again.
 | Dynamic power, 4 of 32 carriers enabled against 32 of 32 | under 35% | 19.2% (43.8 against 228.3 mW, typical corner, unplaced netlist, activity of flop, latch, clock-gate and tile outputs from the VCD and propagated through the logic by OpenSTA) (earlier RTL) | `make power` |
 | Mutants | every one killed, proved equivalent or waived (at most two) | 29 killed, 1 waived (five rows whose lines left the RTL were replaced by new draws) | `make mutants` |
 | Line and branch coverage of the RTL over the top-level tests | at least 90% each, every cover point hit | 99.3% of lines (2,283 of 2,299), 97.6% of branches (760 of 779), 25 of 25 cover points, one exclusion | `make coverage` |
-| Formal, small build | proofs of isolation and sequence continuity, commit bounds and read-modify-write spacing | commit rules and the shadow lock proved unbounded by induction on `pzl_ctx_commit` and `pzl_ctx_apb`, ingress and matched filter spacing proved unbounded, FIFO, beat and isolation properties of `pzl_ctx` bounded to 8 to 12 cycles, 17 runs pass | `make formal` |
+| Formal, small build | proofs of isolation and sequence continuity, commit bounds and read-modify-write spacing | commit rules and the shadow lock proved unbounded by induction on `pzl_ctx_commit` and `pzl_ctx_apb`; the read-modify-write and token spacing of `pzl_ingress`, `pzl_mf`, `pzl_interp`, `pzl_cpr` and `pzl_demap` proved unbounded with the arithmetic cut; FIFO, beat and isolation properties of `pzl_ctx` bounded to 8 to 12 cycles; 23 runs pass in 7.8 minutes with two jobs | `make formal` |
 | CI wall time on this machine (8 cores) | about half an hour | 44.2 minutes for the whole of `.ci/run` on a clean clone, with a lower-priority synthesis and layout running beside it; the mutant run ends the tests, and the 17 formal runs follow coverage | `.ci/run` |
 
 ## Known issues
@@ -234,13 +234,22 @@ built. Tests that are expected to fail are also named in
   23 stages costs about 1,400 flops.
 * Mutant m06 (an enable stuck at 1 in the Farrow filter) is waived: eqy
   proved 165 of 166 partitions and left the multiplier partition undecided.
-* Formal: isolation is proved at `pzl_ctx` only, to 8 and 12 cycles, and
-  no datapath block was abstracted for a proof of the whole chain, so the
-  isolation of the units in front of `pzl_ctx` rests on `tb-isolation`.
-  The FIFO properties are bounded to 11 and 12 cycles and reach no full
-  FIFO, drop or sequence wrap. The read-modify-write spacing of the
-  interpolator, detector, carrier loop and demapper is asserted in
-  simulation only.
+* Formal: isolation is proved at `pzl_ctx` only, to 8 and 12 cycles. No
+  two-copy harness of a unit in front of `pzl_ctx` and no abstracted proof
+  of the whole chain was written, so the isolation of those units rests on
+  `tb-isolation`. The sequence, drop and content invariants of the egress
+  FIFOs are written as an induction harness (`make formal-open`), but its
+  induction step did not finish with bitwuzla, yices or abc pdr, and its
+  cover of a full FIFO and a drop needs about 70 steps, so `make
+  formal-open` fails and the FIFO properties in `make formal` stay bounded
+  to 11 and 12 cycles without a full FIFO, drop or sequence wrap. The
+  detector's read-modify-write spacing has no proof (the carrier loop's
+  proof assumes the detector's output spacing), and five of the eight new
+  spacing properties were not shown to fail on a planted fault. Two
+  attempts were made.
+* The sequence difference after drops can count at most 65,535 dropped
+  symbols in the 16-bit `SEQ`. The interface specification does not state
+  this limit.
 * `make coverage` counts the top-level tests only.
 * `verible-verilog-format` crashes on the detector and carrier loop files,
   which are formatted by hand.
