@@ -14,7 +14,7 @@ main() {
 
   cd "$root"
   mkdir -p "$out"
-  rm -f "$out"/steps.txt "$out"/times.txt "$out"/summary.md "$out"/summary.json
+  rm -f "$out"/steps.txt "$out"/times.txt "$out"/sizes.txt "$out"/summary.md "$out"/summary.json
   commit=$(git rev-parse --short HEAD 2>/dev/null || echo unknown)
   git diff --quiet HEAD -- rtl 2>/dev/null || commit="$commit with local rtl changes"
   echo "$commit" > "$out/commit.txt"
@@ -45,6 +45,30 @@ main() {
   fi
   echo "netlist $(($(date +%s) - begin))" >> "$out/times.txt"
 
+  libs=""
+  nldm=$FLOW_HOME/platforms/asap7/lib/NLDM
+  for lib in AO_RVT_TT_nldm_211120.lib.gz INVBUF_RVT_TT_nldm_220122.lib.gz \
+    OA_RVT_TT_nldm_211120.lib.gz SEQ_RVT_TT_nldm_220123.lib SIMPLE_RVT_TT_nldm_211120.lib.gz; do
+    libs="$libs $nldm/asap7sc7p5t_$lib"
+  done
+  for tile in fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64; do
+    libs="$libs $nldm/$tile.lib"
+  done
+
+  # cell functions and evaluation order for the activity of the logic nets,
+  # made once because both runs use them
+  begin=$(date +%s)
+  prepared=$out/netlist/activity.pickle
+  if [ "$prepared" -nt "$out/netlist/power_sta.json" ] && [ "$prepared" -nt syn/power/activity.py ]; then
+    echo "prepare 0" >> "$out/steps.txt"
+  else
+    rm -f "$prepared"
+    python3 syn/power/activity.py --netlist "$out/netlist/power_sta.json" --top $top \
+      --liberty $libs --prepared "$prepared" --units "$out/netlist/units.txt" > "$out/prepare.log" 2>&1
+    echo "prepare $?" >> "$out/steps.txt"
+  fi
+  echo "prepare $(($(date +%s) - begin))" >> "$out/times.txt"
+
   # Only the state nets are traced, so Verilator can fold the logic between
   # flops. Functions and files are split small and never grouped, because gcc
   # time grows much faster than the size of a compile unit.
@@ -59,16 +83,6 @@ main() {
   echo "harness $?" >> "$out/steps.txt"
   echo "harness $(($(date +%s) - begin))" >> "$out/times.txt"
 
-  libs=""
-  nldm=$FLOW_HOME/platforms/asap7/lib/NLDM
-  for lib in AO_RVT_TT_nldm_211120.lib.gz INVBUF_RVT_TT_nldm_220122.lib.gz \
-    OA_RVT_TT_nldm_211120.lib.gz SEQ_RVT_TT_nldm_220123.lib SIMPLE_RVT_TT_nldm_211120.lib.gz; do
-    libs="$libs $nldm/asap7sc7p5t_$lib"
-  done
-  for tile in fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64; do
-    libs="$libs $nldm/$tile.lib"
-  done
-
   for case in all four; do
     python3 dv/gen/pzl_gen.py --case syn/power/cases/$case.json --carriers $carriers \
       --out "$out/stim/$case-n$carriers" > /dev/null
@@ -79,12 +93,36 @@ main() {
         --start "$start" --window "$window" > "$out/$case.sim.log" 2>&1 &&
         python3 syn/power/vcd_pins.py "$out/$case.raw.vcd" "$out/$case.vcd" \
           --netlist "$out/netlist/power_sta.json" --top $top >> "$out/$case.sim.log" 2>&1 &&
-        rm -f "$out/$case.raw.vcd" &&
-        PWR_LIBS="$libs" PWR_NETLIST="$out/netlist/power_sta.v" PWR_TOP=$top \
-          PWR_SDC="$root/syn/constraints.sdc" PWR_VCD="$out/$case.vcd" PWR_OUT="$out/$case" \
-          sta -no_init -no_splash -exit syn/power/power.tcl > "$out/$case.sta.log" 2>&1
-      echo "$case $?" >> "$out/steps.txt"
-      echo "$case $(($(date +%s) - begin))" >> "$out/times.txt"
+        rm -f "$out/$case.raw.vcd"
+      status=$?
+      echo "${case}_sim $status" >> "$out/steps.txt"
+      echo "${case}_sim $(($(date +%s) - begin))" >> "$out/times.txt"
+      [ $status = 0 ] || exit 1
+      echo "${case}_vcd_bytes $(stat -c %s "$out/$case.vcd")" >> "$out/sizes.txt"
+
+      # the logic nets of the netlist, evaluated from the traced nets
+      begin=$(date +%s)
+      python3 syn/power/activity.py --prepared "$out/netlist/activity.pickle" --top $top \
+        --vcd "$out/$case.vcd" --window "$window" --saif "$out/$case.saif" > "$out/$case.activity.log" 2>&1
+      echo "${case}_activity $?" >> "$out/steps.txt"
+      echo "${case}_activity $(($(date +%s) - begin))" >> "$out/times.txt"
+      echo "${case}_saif_bytes $(stat -c %s "$out/$case.saif" 2>/dev/null || echo 0)" >> "$out/sizes.txt"
+
+      # state nets only, the logic propagated by OpenSTA
+      begin=$(date +%s)
+      PWR_LIBS="$libs" PWR_NETLIST="$out/netlist/power_sta.v" PWR_TOP=$top \
+        PWR_SDC="$root/syn/constraints.sdc" PWR_VCD="$out/$case.vcd" PWR_OUT="$out/${case}_state" \
+        sta -no_init -no_splash -exit syn/power/power.tcl > "$out/${case}_state.sta.log" 2>&1
+      echo "${case}_state_sta $?" >> "$out/steps.txt"
+      echo "${case}_state_sta $(($(date +%s) - begin))" >> "$out/times.txt"
+
+      # every net annotated
+      begin=$(date +%s)
+      PWR_LIBS="$libs" PWR_NETLIST="$out/netlist/power_sta.v" PWR_TOP=$top \
+        PWR_SDC="$root/syn/constraints.sdc" PWR_VCD="$out/$case.vcd" PWR_SAIF="$out/$case.saif" \
+        PWR_OUT="$out/$case" sta -no_init -no_splash -exit syn/power/power.tcl > "$out/$case.sta.log" 2>&1
+      echo "${case}_sta $?" >> "$out/steps.txt"
+      echo "${case}_sta $(($(date +%s) - begin))" >> "$out/times.txt"
     ) &
   done
   wait

@@ -10,9 +10,23 @@ UNITS = ["u_ingress", "u_mf", "u_interp", "u_ted", "u_cpr", "u_demap", "u_ctx"]
 TARGET_RATIO = 0.35
 
 
-def unit_of(instance):
+def unit_of(instance, units):
     head = instance.split(".", 1)[0]
-    return head if head in UNITS else "top"
+    if head in UNITS:
+        return head
+    return units.get(instance, "top")
+
+
+def load_unit_map(directory):
+    # logic cells of a flat netlist carry numbers, not their unit
+    path = os.path.join(directory, "netlist", "units.txt")
+    units = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                name, unit = line.rstrip("\n").split("\t")
+                units[name] = unit
+    return units
 
 
 def load_design(path):
@@ -26,17 +40,28 @@ def load_design(path):
             "total": internal + switching + leakage}
 
 
-def load_units(path):
+def load_units(path, unit_map):
     # OpenSTA writes instance names with sta escapes, which are not valid json
     with open(path) as handle:
         data = json.loads(handle.read().replace("\\[", "[").replace("\\]", "]"))
     rows = data if isinstance(data, list) else data.get("instances", [])
     units = {}
     for row in rows:
-        name = row["name"]
+        unit = unit_of(row["name"], unit_map)
         dynamic = float(row["internal"]) + float(row["switching"])
-        units[unit_of(name)] = units.get(unit_of(name), 0.0) + dynamic
+        units[unit] = units.get(unit, 0.0) + dynamic
     return units
+
+
+def load_counts(path):
+    if not os.path.exists(path):
+        sys.exit("power: %s missing" % path)
+    counts = {}
+    with open(path) as handle:
+        for line in handle:
+            key, value = line.split()
+            counts[key] = int(value)
+    return counts
 
 
 def steps_ok(directory):
@@ -85,48 +110,66 @@ def main():
     if failed:
         sys.exit("power: " + ", ".join(failed))
 
+    unit_map = load_unit_map(args.dir)
     runs = {}
-    for case in ("all", "four"):
-        runs[case] = load_design(os.path.join(args.dir, case + "_total.json"))
-        runs[case]["units"] = load_units(os.path.join(args.dir, case + "_instances.json"))
+    for annotation, suffix in (("every net", ""), ("state nets", "_state")):
+        runs[annotation] = {}
+        for case in ("all", "four"):
+            base = os.path.join(args.dir, case + suffix)
+            run = load_design(base + "_total.json")
+            run["units"] = load_units(base + "_instances.json", unit_map)
+            run["origins"] = load_counts(base + "_origins.txt")
+            runs[annotation][case] = run
+        runs[annotation]["ratio"] = (runs[annotation]["four"]["dynamic"] /
+                                     runs[annotation]["all"]["dynamic"])
 
-    ratio = runs["four"]["dynamic"] / runs["all"]["dynamic"]
     commit = read_text(os.path.join(args.dir, "commit.txt"))
     times = read_text(os.path.join(args.dir, "times.txt")).replace("\n", ", ")
+    sizes = read_text(os.path.join(args.dir, "sizes.txt")).replace("\n", ", ")
+    labels = {"all": "%d of %d" % (args.carriers, args.carriers),
+              "four": "%d of %d" % (enabled_in("four", args.carriers), args.carriers)}
     lines = [
         "commit: %s" % commit,
         "window: cycles %d to %d of the stream, TT corner, 425 MHz" %
         (args.start, args.start + args.window),
         "step times in seconds: %s" % times,
+        "file sizes in bytes: %s" % sizes,
         "",
-        "| run | dynamic mW | leakage mW | total mW |",
-        "| --- | --- | --- | --- |",
+        "| annotation | run | dynamic mW | leakage mW | total mW | driver pins by origin |",
+        "| --- | --- | --- | --- | --- | --- |",
     ]
-    labels = {"all": "%d of %d" % (args.carriers, args.carriers),
-              "four": "%d of %d" % (enabled_in("four", args.carriers), args.carriers)}
-    for case, label in (("all", labels["all"]), ("four", labels["four"])):
-        run = runs[case]
-        lines.append("| %s | %s | %s | %s |" % (label, milliwatts(run["dynamic"]),
-                                               milliwatts(run["leakage"]),
-                                               milliwatts(run["total"])))
-    lines += ["", "dynamic ratio %s to %s: %.1f%% (target below %.0f%% for 4 of 32 to 32 of 32)" %
-              (labels["four"], labels["all"], 100.0 * ratio, 100.0 * TARGET_RATIO), "",
-              "| unit | %s dynamic mW | %s dynamic mW | ratio |" % (labels["all"], labels["four"]),
-              "| --- | --- | --- | --- |"]
+    for annotation in runs:
+        for case in ("all", "four"):
+            run = runs[annotation][case]
+            origins = ", ".join("%s %d" % item for item in sorted(run["origins"].items()))
+            lines.append("| %s | %s | %s | %s | %s | %s |" % (
+                annotation, labels[case], milliwatts(run["dynamic"]), milliwatts(run["leakage"]),
+                milliwatts(run["total"]), origins))
+    lines.append("")
+    for annotation in runs:
+        lines.append("dynamic ratio %s to %s, %s annotated: %.1f%% (target below %.0f%%)" % (
+            labels["four"], labels["all"], annotation, 100.0 * runs[annotation]["ratio"],
+            100.0 * TARGET_RATIO))
+    lines += ["", "| unit | annotation | %s dynamic mW | %s dynamic mW | ratio |" %
+              (labels["all"], labels["four"]), "| --- | --- | --- | --- | --- |"]
     for unit in UNITS + ["top"]:
-        full = runs["all"]["units"].get(unit, 0.0)
-        four = runs["four"]["units"].get(unit, 0.0)
-        share = "%.1f%%" % (100.0 * four / full) if full > 0 else "-"
-        lines.append("| %s | %s | %s | %s |" % (unit, milliwatts(full), milliwatts(four), share))
+        for annotation in runs:
+            full = runs[annotation]["all"]["units"].get(unit, 0.0)
+            four = runs[annotation]["four"]["units"].get(unit, 0.0)
+            share = "%.1f%%" % (100.0 * four / full) if full > 0 else "-"
+            lines.append("| %s | %s | %s | %s | %s |" % (unit, annotation, milliwatts(full),
+                                                         milliwatts(four), share))
 
     text = "\n".join(lines) + "\n"
     with open(os.path.join(args.dir, "summary.md"), "w") as handle:
         handle.write(text)
     with open(os.path.join(args.dir, "summary.json"), "w") as handle:
-        json.dump({"runs": runs, "ratio": ratio, "start": args.start, "window": args.window,
-                   "commit": commit},
+        json.dump({"runs": runs, "start": args.start, "window": args.window, "commit": commit},
                   handle, indent=1)
     print(text, end="")
+
+    # the target is judged on the run with every net annotated
+    ratio = runs["every net"]["ratio"]
     if args.carriers != 32:
         print("power: not the large build, the target does not apply")
     else:
