@@ -16,6 +16,8 @@ import vcd_pins  # noqa: E402
 UNITS = ["u_ingress", "u_mf", "u_interp", "u_ted", "u_cpr", "u_demap", "u_ctx"]
 PERIOD_PS = 2353
 LOW_PS = PERIOD_PS // 2
+# identifiers the OpenSTA SAIF reader accepts, which exclude a slash
+SAIF_NAME = re.compile(r"^[A-Za-z_][A-Za-z0-9_$\[\]\\.]*$")
 VAR = re.compile(r"^\s*\$var\s+\S+\s+(\d+)\s+(\S+)\s+(\S+)(?:\s+\[(\d+)(?::(\d+))?\])?\s*\$end")
 
 
@@ -264,7 +266,8 @@ def read_vcd(path, window):
     """Values of every traced bit, one integer bit per half cycle."""
     samples = 2 * window
     names = {}
-    changes = collections.defaultdict(list)
+    scalars = {}
+    vectors = collections.defaultdict(list)
     start = None
     index = 0
     misplaced = 0
@@ -274,8 +277,13 @@ def read_vcd(path, window):
                 break
             match = VAR.match(line)
             if match:
-                width, code, name, high, low = match.groups()
-                names.setdefault(code, []).append((name, int(width), high, low))
+                width, code, name, _, _ = match.groups()
+                names.setdefault(code, []).append((name, int(width)))
+                if width == "1":
+                    scalars[code] = ["0", 0, 0]
+
+        # a run of ones is added to the vector when it ends, so that only the
+        # vectors are held and not every change
         for line in handle:
             head = line[0]
             if head == "#":
@@ -288,23 +296,38 @@ def read_vcd(path, window):
                     misplaced += 1
                 index = 2 * (offset // PERIOD_PS) + (1 if phase >= LOW_PS else 0)
             elif head in "01xz":
-                changes[line[1:].rstrip("\n")].append((index, line[0]))
+                entry = scalars.get(line[1:].rstrip("\n"))
+                if entry is None:
+                    continue
+                if entry[0] == "1" and index > entry[1]:
+                    entry[2] |= ((1 << (index - entry[1])) - 1) << entry[1]
+                entry[0] = head
+                entry[1] = index
             elif head == "b":
                 value, code = line[1:].split()
-                changes[code].append((index, value))
+                vectors[code].append((index, value))
     if misplaced:
         sys.exit("activity: %d time stamps off the clock phases" % misplaced)
+    if index >= samples:
+        sys.exit("activity: the VCD runs past the window of %d cycles" % window)
 
     values = {}
     for code, entries in names.items():
-        events = changes.get(code, [])
-        for name, width, high, low in entries:
+        if code in scalars:
+            level, begin, vector = scalars[code]
+            if level == "1":
+                vector |= ((1 << (samples - begin)) - 1) << begin
+            for name, _ in entries:
+                values[(name, None)] = vector
+            continue
+        events = vectors.get(code, [])
+        for name, width in entries:
             for bit in range(width):
                 runs = []
                 for sample, text in events:
                     text = text.rjust(width, "0" if text[0] in "01" else text[0])
                     runs.append((sample, text[width - 1 - bit]))
-                values[(name, bit if width > 1 else None)] = to_vector(runs, samples)
+                values[(name, bit)] = to_vector(runs, samples)
     return values, samples
 
 
@@ -430,12 +453,17 @@ def write_saif(path, data, net, samples, top):
     even = pairs ^ odd
     duration = (samples // 2 - 1) * PERIOD_PS + LOW_PS
     written = 0
+    skipped = 0
     with open(path, "w") as handle:
         handle.write('(SAIFILE\n(SAIFVERSION "2.0")\n(DIRECTION "backward")\n')
         handle.write('(DESIGN "%s")\n(DIVIDER / )\n(TIMESCALE 1 ps)\n(DURATION %d)\n' %
                      (top, duration))
         handle.write("(INSTANCE %s\n" % top)
         for name, kind, connections, outputs in data["combinational"]:
+            instance = vcd_pins.sta_name(name)
+            if not SAIF_NAME.match(instance):
+                skipped += len(outputs)
+                continue
             lines = []
             for pin, bit in outputs.items():
                 vector = net[bit]
@@ -445,12 +473,12 @@ def write_saif(path, data, net, samples, top):
                 lines.append("  (%s (T0 %d) (T1 %d) (TC %d))\n" %
                              (pin, duration - high, high, toggles))
             if lines:
-                handle.write("(INSTANCE %s\n (NET\n" % vcd_pins.sta_name(name))
+                handle.write("(INSTANCE %s\n (NET\n" % instance)
                 handle.writelines(lines)
                 handle.write(" )\n)\n")
                 written += len(lines)
         handle.write(")\n)\n")
-    return written
+    return written, skipped
 
 
 def simulate(args):
@@ -460,9 +488,10 @@ def simulate(args):
     net, mask, undriven = evaluate(data, values, samples)
     checked, failed = check_flops(data, net, mask, samples)
     compared, wrong = check_outputs(data, net, values)
-    written = write_saif(args.saif, data, net, samples, args.top)
-    print("activity: %d combinational driver pins written, %d undriven nets read as 0" %
-          (written, len(undriven)))
+    written, skipped = write_saif(args.saif, data, net, samples, args.top)
+    print("activity: %d combinational driver pins written, %d left out because the SAIF "
+          "reader cannot take their names, %d undriven nets read as 0" %
+          (written, skipped, len(undriven)))
     print("activity: %d flop outputs checked against the computed D, %d differ" %
           (checked, len(failed)))
     print("activity: %d output port bits driven by logic compared, %d differ" %
