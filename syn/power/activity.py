@@ -454,6 +454,7 @@ def write_saif(path, data, net, samples, top):
     duration = (samples // 2 - 1) * PERIOD_PS + LOW_PS
     written = 0
     skipped = 0
+    total_toggles = 0
     with open(path, "w") as handle:
         handle.write('(SAIFILE\n(SAIFVERSION "2.0")\n(DIRECTION "backward")\n')
         handle.write('(DESIGN "%s")\n(DIVIDER / )\n(TIMESCALE 1 ps)\n(DURATION %d)\n' %
@@ -470,6 +471,7 @@ def write_saif(path, data, net, samples, top):
                 high = (vector & even).bit_count() * LOW_PS + \
                     (vector & odd).bit_count() * (PERIOD_PS - LOW_PS)
                 toggles = ((vector ^ (vector >> 1)) & pairs).bit_count()
+                total_toggles += toggles
                 lines.append("  (%s (T0 %d) (T1 %d) (TC %d))\n" %
                              (pin, duration - high, high, toggles))
             if lines:
@@ -478,7 +480,7 @@ def write_saif(path, data, net, samples, top):
                 handle.write(" )\n)\n")
                 written += len(lines)
         handle.write(")\n)\n")
-    return written, skipped
+    return written, skipped, total_toggles
 
 
 def simulate(args):
@@ -488,7 +490,8 @@ def simulate(args):
     net, mask, undriven = evaluate(data, values, samples)
     checked, failed = check_flops(data, net, mask, samples)
     compared, wrong = check_outputs(data, net, values)
-    written, skipped = write_saif(args.saif, data, net, samples, args.top)
+    written, skipped, toggles = write_saif(args.saif, data, net, samples, args.top)
+    print("activity: %d toggles on the combinational outputs in the window" % toggles)
     print("activity: %d combinational driver pins written, %d left out because the SAIF "
           "reader cannot take their names, %d undriven nets read as 0" %
           (written, skipped, len(undriven)))
