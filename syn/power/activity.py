@@ -252,11 +252,29 @@ def units_of(combinational, state, ports):
             votes = collections.Counter()
             for bit in outputs.values():
                 votes.update(unit_of_bit_loads.get(bit, {}))
-            unit = votes.most_common(1)[0][0] if votes else "top"
+            if not votes:
+                continue
+            unit = votes.most_common(1)[0][0]
             units[name] = unit
         for port, bit in connections.items():
             if port not in outputs:
                 unit_of_bit_loads[bit][unit] += 1
+
+    # logic that only drives output ports, such as the read multiplexer,
+    # goes to the unit of its drivers instead
+    unit_of_bit = {}
+    for name, _, _, outputs in state:
+        for bit in outputs.values():
+            unit_of_bit[bit] = unit_of_name(name) or "top"
+    for name, _, connections, outputs in combinational:
+        unit = unit_of_name(name) or units.get(name)
+        if unit is None:
+            votes = collections.Counter(unit_of_bit[bit] for port, bit in connections.items()
+                                        if port not in outputs and bit in unit_of_bit)
+            unit = votes.most_common(1)[0][0] if votes else "top"
+            units[name] = unit
+        for bit in outputs.values():
+            unit_of_bit[bit] = unit
     return units
 
 
