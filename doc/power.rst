@@ -86,26 +86,61 @@ OpenSTA compute the power from the simulated activity. It runs on
 #. ``syn/power/netlist.sh`` flattens the netlist into an analysis view of
    cells only and a simulation view in which every cell is replaced by its
    liberty function. ``ICGx1_ASAP7_75t_R`` is modelled by
-   ``syn/power/pzl_power_cells.v`` and the tiles by ``dv/tech``.
+   ``syn/power/pzl_power_cells.v`` and the tiles by ``dv/tech``. Only the
+   state nets of the simulation view are traced: the outputs of flops,
+   latches, clock gates and tiles, and the ports.
 #. The simulation view is compiled by Verilator with the harness
    ``syn/power/pzl_power_main.cpp``, which resets the block, applies the
    register writes of the scenario, streams its samples without a break and
-   dumps a VCD of the window only.
+   dumps a VCD of the window only. The VCD is written twice per cycle, in
+   the low phase after the inputs change and after the rising edge.
 #. ``syn/power/vcd_pins.py`` renames every net of the VCD to the cell pin
    that drives it, because OpenSTA annotates pins and carries the activity
    of a driver to its loads.
+#. ``syn/power/activity.py`` evaluates every combinational cell of the
+   analysis view from its liberty function over the whole window, starting
+   from the traced values, and writes the time at one, the time at zero
+   and the toggle count of each of their output pins to a SAIF file.
 #. ``syn/power/power.tcl`` reads the typical-corner libraries, the analysis
-   view, ``syn/constraints.sdc`` and the VCD, and writes the power reports.
-#. ``syn/power/summary.py`` adds the instances up by unit.
+   view and ``syn/constraints.sdc`` twice. The first run reads the VCD
+   only, and the second reads the VCD and the SAIF. Each run writes the
+   power reports and the origin of the activity of every driver pin.
+#. ``syn/power/summary.py`` adds the instances up by unit for both runs.
 
-Only the state nets are traced: the outputs of flops, latches, clock gates
-and tiles, and the ports. Their activity is annotated from the VCD. OpenSTA
-propagates the activity of every other net, the combinational logic
-between the state nets, from the annotated pins through the cell
-functions, and ``all_annotation.rpt`` lists the pins of each kind. A
-build that traced every net of the large netlist did not finish.
-Propagation assumes that the inputs of a gate switch independently, so it
-misses the correlation between reconvergent paths.
+The logic is evaluated with one bit per half cycle, so each net sees
+exactly the zero-delay values a trace of that net in the Verilator
+simulation would hold. ``activity.py`` fails the run when the computed
+logic disagrees with the simulation. It compares the output of every flop
+after each rising edge of its clock with the next state computed from its
+inputs, and every output port driven by logic with its traced value. It
+also fails on a cell without a liberty function, on a combinational loop
+and on a state net missing from the VCD.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Driver pins
+     - State nets run
+     - Every net run
+   * - Outputs of flops, latches, clock gates and tiles, and the ports
+     - VCD
+     - VCD
+   * - Outputs of combinational cells
+     - propagated by OpenSTA
+     - SAIF from ``activity.py``
+
+Input pins take the activity of the driver of their net. Propagation
+assumes that the inputs of a gate switch independently, so it misses the
+correlation between reconvergent paths, and the run of record is the one
+with every net annotated. Tracing every net in Verilator instead was tried
+on the large build and did not finish, because the traced nets keep
+Verilator from folding the logic between the flops.
+
+A flat netlist from ``make synth-pzl_demod`` names its mapped logic cells
+by number, not by unit. ``activity.py`` charges each such cell to the unit
+that most of its loads belong to and writes the choice to
+``netlist/units.txt``, which ``summary.py`` reads.
 
 The two scenarios differ only in ``CFG.ENABLE``. In
 ``syn/power/cases/all.json`` every carrier is enabled, and in
@@ -123,54 +158,54 @@ carrier, when every loop has settled.
    * - Output in ``build/power``
      - Contents
    * - ``summary.md``, ``summary.json``
-     - The tables below
+     - The tables below, the step times and the file sizes
    * - ``all_total.rpt``, ``four_total.rpt``
-     - ``report_power`` of the whole design
-   * - ``all_instances.json``, ``four_instances.json``
+     - ``report_power`` of the whole design, every net annotated
+   * - ``all_state_total.rpt``, ``four_state_total.rpt``
+     - The same with the state nets annotated
+   * - ``*_instances.json``
      - Power of every instance
-   * - ``all_annotation.rpt``, ``four_annotation.rpt``
-     - Pins annotated from the VCD
-   * - ``all.sim.log``, ``four.sim.log``
-     - Output beats of the run and the share of driver pins traced
+   * - ``*_origins.txt``, ``*_propagated.txt``
+     - Driver pins by origin of their activity, and the names of those
+       not annotated
+   * - ``*_annotation.rpt``
+     - ``report_activity_annotation`` of every pin
+   * - ``all.saif``, ``four.saif``
+     - Activity of the combinational outputs
+   * - ``*.sim.log``, ``*.activity.log``, ``*.sta.log``
+     - Output beats of the run, the checks of ``activity.py`` and the read
+       times of OpenSTA
    * - ``steps.txt``
      - Exit status of every step
 
-The steps were timed on the small build, whose flat netlist from ``make
-synth-pzl_demod SYN_CARRIERS=8`` was measured with ``POWER_NETLIST``,
-``POWER_CARRIERS=8``, ``POWER_START=10000`` and ``POWER_WINDOW=1024``, and
-the synthesis on the large build. The machine was shared, with a load of
-about 15 on 8 cores.
+The steps below were timed on the large build with the flat netlist of
+``syn/run.sh pzl_demod 32 2`` passed in with ``POWER_NETLIST``, on the RTL
+of commit 8be8dcf (before the timing-loop, carrier-loop and interpolator
+changes that followed it). The machine was shared, with a load of 12 to
+20 on 8 cores.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 50 50
 
    * - Step
-     - Small build (328,751 cells)
-     - Large build (435,407 cells)
-   * - Synthesis, ``SYNTH_HIERARCHICAL=1``
-     - not run (flat netlist used)
-     - 2,816 s
+     - Wall time
+   * - Synthesis (``syn/run.sh pzl_demod 32 2``, 409,381 cells)
+     - 4,049 s
    * - ``netlist.sh``, both views
-     - 329 s
-     - 396 s
+     - 387 s
+   * - Preparation of the cell functions (``activity.py``, once)
+     - 33 s (342,996 combinational and 66,385 state cells)
    * - Verilator build of the simulation view
-     - 1,718 s (elaboration 99 s, conversion 393 s, C++ 1,176 s)
-     - 1,464 s (elaboration 126 s, conversion 523 s, C++ 759 s, 7.2 GB)
-   * - Simulation, VCD renaming and OpenSTA, per run
-     - 159 to 167 s
-     - 208 s (4 of 32) and 259 s (32 of 32), both at once
+     - more than 2,300 s, not finished (see below)
 
-On the small build 45,434 of 329,759 driver pins (13.8%) are traced and
-annotated, and the C++ of the simulation view is 190 MB in 307 files. On
-the large build 64,350 of 437,027 driver pins (14.7%) are traced, and
-OpenSTA annotates 64,542 pins from the VCD (with the ports) and propagates
-the other 1,423,174.
-
-The netlist is not placed, so the figures hold no clock tree and no wire
-capacitance beyond the pin loads, and the zero-delay simulation has no
-glitches. Both leave out power that grows with activity, which is why only
-the dynamic ratio between the runs is compared with the target.
+The run on that RTL had not finished when these figures were written. Its
+Verilator build was still compiling one 5.4 MB file of the simulation view
+(``Vpzl_demod___024root__4.cpp``) after 1,400 s, while the whole build of
+the earlier RTL took 1,464 s. The simulation, ``activity.py`` and both
+OpenSTA runs have therefore not been run on the large build, and the
+figures below are still those of the earlier RTL with the state nets
+annotated.
 
 Results
 -------
@@ -196,7 +231,8 @@ the tables below, with the power in mW at the typical corner.
      - 48.2
 
 The target is a dynamic power with 4 of 32 carriers enabled below 35% of
-the figure with all 32 enabled. ``make power`` measured 19.2% on the RTL
+the figure with all 32 enabled. ``make power`` measured 19.2%, with the
+state nets annotated and the logic propagated, on the RTL
 from before the active configuration moved into per-carrier arrays and
 before the stage banks of the ingress, carrier loop and demapper were
 clock-gated (the run writes its commit to ``build/power/commit.txt``). It
@@ -248,6 +284,5 @@ window 1,350 beats left the block with 32 carriers and 158 with 4.
 
 Combinational cells carry 74% of the power with 32 carriers and 44% with
 4, and all of their activity is propagated, so the ratio depends on the
-independence assumption above. The RTL will still change (clock gating in
-the ingress, carrier loop and demapper, active configuration in arrays),
-so the figure must be measured again on later commits.
+independence assumption above. The figure must be measured again on the
+current RTL with every net annotated.
