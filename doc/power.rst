@@ -134,13 +134,13 @@ Input pins take the activity of the driver of their net. Propagation
 assumes that the inputs of a gate switch independently, so it misses the
 correlation between reconvergent paths, and the run of record is the one
 with every net annotated. Tracing every net in Verilator instead was tried
-on the large build and did not finish, because the traced nets keep
-Verilator from folding the logic between the flops.
+on the large build of an earlier RTL, and its build did not finish.
 
 A flat netlist from ``make synth-pzl_demod`` names its mapped logic cells
 by number, not by unit. ``activity.py`` charges each such cell to the unit
-that most of its loads belong to and writes the choice to
-``netlist/units.txt``, which ``summary.py`` reads.
+that most of its loads belong to, or to the unit of its drivers when it
+only drives output ports, and writes the choice to ``netlist/units.txt``,
+which ``summary.py`` reads.
 
 The two scenarios differ only in ``CFG.ENABLE``. In
 ``syn/power/cases/all.json`` every carrier is enabled, and in
@@ -210,8 +210,8 @@ annotated.
 Results
 -------
 
-``build/power/summary.md`` holds the figures of the last run in the form of
-the tables below, with the power in mW at the typical corner.
+``build/power/summary.md`` holds the figures of the last run, with the
+power in mW at the typical corner.
 
 .. list-table::
    :header-rows: 1
