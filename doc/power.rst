@@ -197,11 +197,11 @@ changes that followed it). The machine was shared, with a load of 12 to
    * - Preparation of the cell functions (``activity.py``, once)
      - 33 s (342,996 combinational and 66,385 state cells)
    * - Verilator build of the simulation view
-     - more than 2,400 s, not finished (see below)
+     - stopped after 2,814 s, not finished (see below)
 
-The run on that RTL had not finished when these figures were written. Its
-Verilator build was still compiling one 5.4 MB file of the simulation view
-(``Vpzl_demod___024root__4.cpp``) after 1,600 s, while the whole build of
+The run on that RTL was stopped before it finished. Its Verilator build
+was still compiling one 5.4 MB file of the simulation view
+(``Vpzl_demod___024root__4.cpp``) after 1,960 s, while the whole build of
 the earlier RTL took 1,464 s. The file holds one function of 46,765 lines
 for the logic that follows the inputs (``_ico_comb__TOP__3``), which
 ``--output-split-cfuncs`` did not split. The simulation, ``activity.py`` and both
