@@ -156,12 +156,12 @@ configuration moved into per-carrier arrays, and were not run again.
 | Es/N0 and frequency readback | against the generator's truth | ESN0 within 0.67 dB from 6 to 18 dB, FREQ within 4e-5 turn per symbol | `tgt-estimator` (small build) |
 | Clock at the slow corner, before placement | 2,353 ps | +399 ps at the top, every unit and sub-block positive at 32 carriers; the small build was not synthesized again | `make synth` |
 | Cells, large build | about 150,000 (guide) | 409,381 (65,149 flops, 34 tiles, 1,202 clock gates); 406,246 before the active configuration moved into arrays | `make synth-pzl_demod` |
-| Cells per layout block, 32 carriers | at most 40,000 | `pzl_ingress` 9,299, `pzl_mf_rail` 34,494 (rest of `pzl_mf` 13,177), `pzl_interp` 28,912, `pzl_ted_lock` 17,138, `pzl_cordic` 19,377, `pzl_ted_norm_recip` 15,911 (rest of `pzl_ted` 30,685), `pzl_cpr_detect` 18,281 (rest of `pzl_cpr` 33,446), `pzl_demap_project` 11,362, `pzl_demap_maxlog` 35,748, `pzl_demap_est` 25,434, `pzl_demap_avg` 16,213 (rest of `pzl_demap` 27,737), `pzl_ctx_apb` 31,068 (rest of `pzl_ctx` 23,150) | `make synth`, `syn/check.py` |
+| Cells per layout block, 32 carriers | at most 40,000 | `pzl_ingress` 9,299, `pzl_mf_rail` 34,494 (rest of `pzl_mf` 13,177), `pzl_interp_farrow` 12,890 twice (rest of `pzl_interp` 10,669, whole unit 36,449), `pzl_ted_lock` 17,138, `pzl_cordic` 19,377, `pzl_ted_norm_recip` 15,911 (rest of `pzl_ted` 30,685), `pzl_cpr_detect` 21,911 (rest of `pzl_cpr` 39,403), `pzl_demap_project` 11,362, `pzl_demap_maxlog` 35,748, `pzl_demap_est` 25,434, `pzl_demap_avg` 16,213 (rest of `pzl_demap` 27,737), `pzl_ctx_apb` 31,068 (rest of `pzl_ctx` 23,150) | `make synth`, `syn/check.py` |
 | Layout of `pzl_ingress`, 32 carriers | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passed: no DRC violation, WC setup +1,051 ps and hold +31 ps, BC setup +1,273 ps and hold +24 ps (earlier RTL, before its stage banks were gated and with a minimum input delay of 50 ps) | `make pnr-pzl_ingress` |
 | Layout of `pzl_mf_rail`, 32 carriers | same | passed: no DRC violation, WC setup +802 ps and hold +31 ps, BC setup +1,417 ps and hold +16 ps (86,261 instances with fill and taps) | `make pnr PNR_BLOCKS=pzl_mf_rail` |
-| Synthesized netlist leaves reset from unknown state in Icarus | every control output known | passed on the large and the small build (earlier RTL) | `make gl-reset` |
-| Synthesized small build against the bit-exact model | every beat matches | `random_qpsk` and `random_mixed`, 13,749 and 13,509 beats matched (earlier RTL) | `make gl-test` |
-| Dynamic power, 4 of 32 carriers enabled against 32 of 32 | under 35% | 19.2% (43.8 against 228.3 mW, typical corner, unplaced netlist, activity of flop, latch, clock-gate and tile outputs from the VCD and propagated through the logic by OpenSTA) (earlier RTL) | `make power` |
+| Synthesized netlist leaves reset from unknown state in Icarus | every control output known | passed on the large and the small build (RTL before the hop, the folded detector and the passband Farrow filter) | `make gl-reset` |
+| Synthesized small build against the bit-exact model | every beat matches | `random_qpsk` and `random_mixed`, 13,749 and 13,509 beats matched (RTL before the hop, the folded detector and the passband Farrow filter; 1,805 s) | `make gl-test` |
+| Dynamic power, 4 of 32 carriers enabled against 32 of 32 | under 35% | 19.2% (43.8 against 228.3 mW, typical corner, unplaced netlist, activity of flop, latch, clock-gate and tile outputs from the VCD and propagated through the logic by OpenSTA), measured before the active configuration moved into arrays; not measured on the current RTL | `make power` |
 | Mutants | every one killed, proved equivalent or waived (at most two) | 29 killed, 1 waived (five rows whose lines left the RTL were replaced by new draws) | `make mutants` |
 | Line and branch coverage of the RTL over the top-level tests | at least 90% each, every cover point hit | 99.3% of lines (2,283 of 2,299), 97.6% of branches (760 of 779), 25 of 25 cover points, one exclusion | `make coverage` |
 | Formal, small build | proofs of isolation and sequence continuity, commit bounds and read-modify-write spacing | commit rules and the shadow lock proved unbounded by induction on `pzl_ctx_commit` and `pzl_ctx_apb`; the read-modify-write and token spacing of `pzl_ingress`, `pzl_mf`, `pzl_interp`, `pzl_cpr` and `pzl_demap` proved unbounded with the arithmetic cut; FIFO, beat and isolation properties of `pzl_ctx` bounded to 8 to 12 cycles; 23 runs pass in 7.8 minutes with two jobs | `make formal` |
@@ -220,15 +220,25 @@ built. Tests that are expected to fail are also named in
   `syn/constraints.sdc` assumes that the parent launches every block input
   from the end of the same clock tree, and no layout of the assembled top
   checks it.
-* `make power` and `make gl-test` were run on the RTL from before the
-  active configuration moved into arrays and before the ingress, carrier
-  loop and demapper stage banks were gated, and not again. The power
-  measurement traces only flop, latch, clock-gate and tile outputs, and
-  OpenSTA propagates the activity of the logic between them (74% of the
-  power with 32 carriers).
-* `make synth` was run again at 32 carriers only (18 runs, every layout
-  block within 40,000 cells). The small build was not synthesized again,
-  and `pzl_ted` and the demapper blocks never at 8 carriers.
+* `make gl-test` and `make gl-reset` passed on the RTL from before the
+  half-symbol hop, the folded frequency detector and the passband Farrow
+  filter, and were not run on the current RTL. `make power` was not
+  measured on the RTL with the configuration arrays: the Verilator build of
+  the large netlist's harness stalled on one generated function of 46,765
+  lines that `--output-split-cfuncs` does not split (gcc still on it after
+  1,960 s), so the 19.2% figure is from the earlier RTL. `make power` now
+  also derives the activity of every logic net from the traced state nets
+  (`syn/power/activity.py`) and reports both annotations, but that path has
+  run only on a 232-cell test design, not on the block. Two attempts were
+  made.
+* `make synth` was run at 32 carriers on the RTL from before the hop, the
+  folded detector and the passband Farrow filter, and not again on the
+  whole design since. The small build synthesizes to 327,931 cells at
+  +561 ps on that RTL, but its units and sub-blocks were not synthesized at
+  8 carriers. After the changes `pzl_interp` (36,449 cells, two
+  `pzl_interp_farrow` of 12,890), `pzl_cpr_detect` (21,911) and the rest of
+  `pzl_cpr` (39,403, 597 under the limit) were synthesized again, and
+  `pzl_ted` with the hop state was not.
 * The whole large build is 409,381 cells against a guide of about
   150,000. Carrying the detector's loop configuration with the token through
   23 stages costs about 1,400 flops.
