@@ -146,7 +146,7 @@ configuration moved into per-carrier arrays, and were not run again.
 | same, mu = -1, 5 dB and 10 dB | within 1 dB | -0.01 to +0.01 dB (earlier RTL) | `tgt-timing-jitter-long-m1_5db`, `-m1_10db` |
 | Lock time, 4-PSK, roll-off 0.1, BLT 1e-3, 7 dB, \|dfT\| up to 1e-2, reset registers, 64 trials per mu | 95% lock within 8,000 symbols, no false lock | mu = 0: 64 of 64 (median 2,564, slowest 3,069 symbols), no false lock. mu = -1: 64 of 64 (median 2,540, slowest 3,138), no false lock. mu = 1: 63 of 64 (median 2,664), 3,468 false-lock symbols | `tgt-carrier-lock` (small build) |
 | 8-PSK implementation loss at SER 1e-2, roll-off 0.1, mu = 1 | at most 0.3 dB, no slip | 0.26 dB at 2.2 and 0.14 dB at 4.0 samples per symbol, no rotation change (1.16 to 1.28 and 1.06 to 1.13 times the float receiver's symbol error rate) | `tgt-carrier-loss` (small build) |
-| same, mu = -1 | at most 0.3 dB, no slip | 0.09 dB at 2.2, 0.11 dB at 4.0, no slip (earlier RTL) | `tgt-carrier-loss-mum1` (small build) |
+| same, mu = -1 | at most 0.3 dB, no slip | 0.04 dB at 2.2, 0.10 dB at 4.0, no rotation change | `tgt-carrier-loss-mum1` (small build) |
 | Loss breakdown, mu = 1, 2.2 / 4.0 samples per symbol | (diagnosis) | matched filter 0.000 / 0.001, interpolator 0.004 / 0.001, timing loop 0.200 / 0.078, carrier loop 0.038 / 0.039, both loops 0.240 / 0.123 dB, no slip | `tgt-loss-steps` (bit-exact model, small build) |
 | QPSK to 16-APSK switch at 14 dB beside running carriers | locks within the lock-time target, then the symbol error rate of a fresh 16-APSK carrier within 3 sigma | both lock bits held from the switch on, SER 4.81e-2 against 4.76e-2 (sigma 2.1e-3) | `tgt-switch` (small build) |
 | 16-APSK LLR sign errors at 18 dB, RING 0x292, 0x326, 0x7FF | within 3 sigma of an ideal float receiver's bit errors, counted in the same rotation | met on b2 and b3 at every ratio; missed on b0 at 0x292 (17 against a limit of 16.5), on b0 at 0x326 (12 against 11.7) and on b0 and b1 at 0x7FF (10 and 10 against 10.0 and 8.2) | `tgt-llr` (small build) |
