@@ -25,12 +25,37 @@ export CORNERS = WC BC
 
 # register file tiles for pzl_ram_1r1w
 PZL_TILES = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
-export ADDITIONAL_LEFS = $(foreach tile,$(PZL_TILES),$(FLOW_HOME)/platforms/asap7/lef/$(tile).lef)
-export ADDITIONAL_LIBS = $(foreach tile,$(PZL_TILES),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(tile).lib)
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export GDS_ALLOW_EMPTY = fake.*
+PZL_TILE_LEFS = $(foreach tile,$(PZL_TILES),$(FLOW_HOME)/platforms/asap7/lef/$(tile).lef)
+PZL_TILE_LIBS = $(foreach tile,$(PZL_TILES),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(tile).lib)
+
+# layout sub-blocks of the rest of a unit, read as macros from the abstracts
+# of their own layouts under PZL_MACRO_HOME
+PZL_SUBBLOCKS ?=
+PZL_MACRO_HOME ?=
+pzl_abstract = $(foreach block,$(PZL_SUBBLOCKS),$(PZL_MACRO_HOME)/$(block)_n$(SYN_CARRIERS)/$(block)$(1))
+
+# the timing models stay out of ADDITIONAL_LIBS and so out of synthesis,
+# because a liberty cell has no parameters and the elaborated instances do
+export ADDITIONAL_LEFS = $(PZL_TILE_LEFS) $(call pzl_abstract,.lef)
+export ADDITIONAL_LIBS = $(PZL_TILE_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(call pzl_abstract,_WC.lib)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(call pzl_abstract,_BC.lib)
+export GDS_ALLOW_EMPTY = $(subst $(eval) ,|,$(strip fake.* $(PZL_SUBBLOCKS)))
 export MACRO_PLACE_HALO = 2 2
+
+# macro flow of the platform: a sub-block keeps its routing and power grid
+# to M5, and its parent straps every macro from M6
+PZL_MACRO ?= 0
+PZL_PDN_DIR = $(FLOW_HOME)/platforms/asap7/openRoad/pdn
+ifeq ($(PZL_MACRO),1)
+export PDN_TCL = $(PZL_PDN_DIR)/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
+endif
+ifneq ($(strip $(PZL_SUBBLOCKS)),)
+export SYNTH_BLACKBOXES = $(PZL_SUBBLOCKS)
+export SYNTH_CANONICALIZE_TCL = $(PZL_ROOT)/syn/pnr_blackbox.tcl
+export PDN_TCL = $(PZL_PDN_DIR)/BLOCKS_grid_strategy.tcl
+endif
 
 # the limit is raised so that the 1024-entry sine ROMs can become logic, and
 # syn/check.py still fails any writable array above 4,096 bits

@@ -25,11 +25,21 @@ def main():
     result = {}
 
     steps = dict(line.split() for line in (read(out / "steps.txt") or "").splitlines() if line.strip())
-    for step in ("flow", "corners"):
+    seconds = steps.pop("seconds", None)
+    if seconds is not None:
+        result["flow_seconds"] = int(seconds)
+    for step in sorted(set(steps) | {"flow", "corners"}):
         if steps.get(step) != "0":
             failures.append(f"step {step} exited {steps.get(step, 'without a status')}")
 
-    if read(Path(args.results) / "6_final.odb") is None and not (Path(args.results) / "6_final.odb").exists():
+    # a macro must leave the views that its parent reads
+    if "generate_abstract" in steps:
+        block = re.sub(r"_n\d+$", "", out.name)
+        for view in (f"{block}.lef", f"{block}_WC.lib", f"{block}_BC.lib"):
+            if not (Path(args.results) / view).is_file():
+                failures.append(f"no abstract view {view}")
+
+    if not (Path(args.results) / "6_final.odb").is_file():
         failures.append("no 6_final.odb")
 
     # every net routed: detailed route stops with an error on unrouted nets,
@@ -68,6 +78,12 @@ def main():
                 result[f"{corner}_{check}_slack"] = float(value)
                 if float(value) < 0:
                     failures.append(f"{check} slack {value} ps at {corner}")
+
+    synth_stat = read(Path(args.reports) / "synth_stat.txt")
+    if synth_stat is not None:
+        match = re.search(r"^\s*(\d+)\s+\S+\s+cells$", synth_stat, re.MULTILINE)
+        if match:
+            result["cells"] = int(match.group(1))
 
     report = read(Path(args.logs) / "6_report.json") or read(Path(args.logs) / "6_report.log")
     if report is not None:
