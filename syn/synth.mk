@@ -41,11 +41,13 @@ PNR_CARRIERS ?= 32
 PNR_BLOCKS ?= pzl_ingress
 PNR_CORES ?= $(shell n=$$(nproc); if [ $$n -gt 4 ]; then echo 4; else echo $$n; fi)
 
-.PHONY: pnr $(addprefix pnr-,$(PNR_BLOCKS))
+.PHONY: pnr
 
+# without -j the blocks run in the listed order, and a unit's sub-blocks
+# must come before the unit because it reads their abstracts
 pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 
-$(addprefix pnr-,$(PNR_BLOCKS)): pnr-%:
+pnr-%:
 	syn/pnr.sh $* $(PNR_CARRIERS) $(PNR_CORES)
 
 # gate-level reset check in Icarus on a synthesized netlist, from unknown state
