@@ -510,11 +510,13 @@ Layout
 ``make pnr`` runs the stock flow to the end on each block in ``PNR_BLOCKS``
 (``make pnr-<module>`` for one) from ``syn/config.mk`` and
 ``syn/constraints.sdc``, at ``PNR_CARRIERS`` = 32, with outputs in
-``build/pnr``. ``syn/pnr_corners.tcl`` then times the final database with
-its extracted parasitics at the ``WC`` and ``BC`` corners, and
-``syn/pnr_check.py`` fails the block unless every step ran, the router left
-no DRC violation and no unrouted net, and setup and hold slack are not
-negative at either corner.
+``build/pnr``. Every run starts from a clean variant, because the flow does
+not notice a changed constraint or setting. ``syn/pnr_corners.tcl`` then
+times the final database with its extracted parasitics at the ``WC`` and
+``BC`` corners, and ``syn/pnr_check.py`` fails the block unless every step
+ran, the router left no DRC violation and no unrouted net, and setup and
+hold slack are not negative at either corner. The result is written to
+``build/pnr/<module>_n32/result.json``.
 
 Every input has a maximum delay of 470 ps and a minimum delay of 450 ps,
 and every output a maximum of 470 ps and a minimum of 0 ps. The minimum
@@ -524,31 +526,105 @@ same clock tree. With the earlier 50 ps, hold repair at the inputs of
 registers, inserted 7,218 buffers at clock tree synthesis and stopped at the
 flow's buffer limit with hold still 135 ps short.
 
+Sub-blocks as macros
+~~~~~~~~~~~~~~~~~~~~
+
+A unit that is too large for one layout is built with the platform's macro
+flow. Each sub-block in its layout plan is laid out on its own as a macro,
+and the rest of the unit is then laid out around abstracts of those macros.
+``syn/pnr.sh`` reads the role of a module from ``LAYOUT_PLANS`` in
+``syn/check.py``.
+
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 17 17 17 17
+   :widths: 26 74
+
+   * - Role
+     - Flow settings
+   * - Unit laid out whole (``pzl_ingress``, ``pzl_interp``)
+     - The platform's power grid with pins on M6, routing up to M7
+   * - Sub-block of a unit (``pzl_mf_rail`` and the others in the plans)
+     - ``PDN_TCL`` = ``BLOCK_grid_strategy.tcl`` (M4 and M5 ring, pins on
+       M5) and ``MAX_ROUTING_LAYER`` = M5, then ``do-generate_abstract``
+   * - Rest of a unit (``make pnr-pzl_mf`` and the other units with a plan)
+     - The sub-blocks in ``SYNTH_BLACKBOXES`` and ``GDS_ALLOW_EMPTY``, their
+       abstracts in ``ADDITIONAL_LEFS``, ``WC_LIB_FILES`` and
+       ``BC_LIB_FILES``, ``PDN_TCL`` = ``BLOCKS_grid_strategy.tcl`` and
+       ``CORE_MARGIN`` = 2 um for its M5 and M6 core ring
+
+A macro leaves M6 free, so that the parent's M6 straps can land on its M5
+power pins. The abstract step writes ``<module>.lef`` (every occupied layer
+blocked), ``<module>_WC.lib`` and ``<module>_BC.lib`` (timing models of the
+routed block with its extracted parasitics) next to the block's final
+database in ``build/pnr/results/asap7/pzl_demod/<module>_n32``. The rest of
+the unit reads the models in the OpenROAD stages only, the ``WC`` models at
+the ``WC`` corner and the ``BC`` models at the ``BC`` corner. The sub-blocks
+must therefore be laid out before the rest, and a missing view fails the
+run before the flow starts.
+
+Synthesis of the rest takes the black boxes from the RTL and not from the
+models, because the elaborated instances carry parameters that a liberty
+cell does not have. The netlist reader of OpenROAD rejects a parameter list
+on a cell, so ``syn/pnr_blackbox.tcl`` (``SYNTH_CANONICALIZE_TCL``) removes
+the parameters from the black-boxed instances.
+
+A passed rest shows that the logic of the rest and its paths to and from
+the macro pins meet timing against the macros' models. Paths inside a macro
+are checked in the macro's own run.
+
+Layout results
+~~~~~~~~~~~~~~
+
+The table lists every layout that passed ``syn/pnr_check.py``. Cells are
+those of the flow's own synthesis, and instances include fill and tap
+cells.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 7 15 15 10 10 27
 
    * - Block (32 carriers)
      - DRC
      - WC setup / hold (ps)
      - BC setup / hold (ps)
+     - Cells
      - Instances
-     - Note
+     - Make target and note
    * - ``pzl_ingress``
      - 0
      - +1,051 / +31
      - +1,273 / +24
+     - not recorded
      - 27,888
-     - RTL before its stage banks were gated, minimum input delay 50 ps
+     - ``make pnr-pzl_ingress``, on the RTL before its stage banks were
+       gated and with a minimum input delay of 50 ps
    * - ``pzl_mf_rail``
      - 0
      - +802 / +31
      - +1,417 / +16
+     - 34,494
      - 86,261
-     - current RTL and constraints
+     - ``make pnr PNR_BLOCKS=pzl_mf_rail``, laid out whole with routing up
+       to M7, before the macro flow
 
-The instance counts include fill and tap cells. No other block has been
-laid out.
+No other block has passed layout. A layout of ``pzl_ingress`` on the
+current RTL and constraints was started, and the runs of
+``pzl_mf_rail`` as a macro and of the rest of ``pzl_mf`` were not
+completed, so neither a routed macro of the rail nor a rest of any unit
+exists yet. ``pzl_ted_norm_recip``, ``pzl_cordic``, ``pzl_ctx_apb``,
+``pzl_demap_project``, ``pzl_demap_avg``, ``pzl_demap_est`` and
+``pzl_demap_maxlog`` were not laid out. The macro flow was checked as far
+as the floorplan of the rest of ``pzl_mf``, with abstracts of the rail
+taken after its clock tree synthesis (``ABSTRACT_SOURCE`` = ``4_cts``):
+synthesis left the two rails as black boxes without parameters (14,899
+cells with the 21 tiles and 2 rails), and macro placement put the 23
+macros in a 269 um square die.
+
+The minimum input delay of 450 ps remains an assumption for a block laid
+out on its own. In the rest of a unit the hold checks at the macro pins
+use the macros' models and the real clock tree of the rest, so the
+assumption is checked there for the paths into the sub-blocks, but no
+layout of the assembled top checks it for the units.
 
 ``make gl-reset`` runs the synthesized netlist in Icarus from unknown
 values with the platform's cell models and the project's tile models. It

@@ -34,8 +34,8 @@ PZL_SUBBLOCKS ?=
 PZL_MACRO_HOME ?=
 pzl_abstract = $(foreach block,$(PZL_SUBBLOCKS),$(PZL_MACRO_HOME)/$(block)_n$(SYN_CARRIERS)/$(block)$(1))
 
-# the timing models stay out of ADDITIONAL_LIBS and so out of synthesis,
-# because a liberty cell has no parameters and the elaborated instances do
+# the timing models are kept out of ADDITIONAL_LIBS and so out of synthesis,
+# because the elaborated instances carry parameters that a liberty cell lacks
 export ADDITIONAL_LEFS = $(PZL_TILE_LEFS) $(call pzl_abstract,.lef)
 export ADDITIONAL_LIBS = $(PZL_TILE_LIBS)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(call pzl_abstract,_WC.lib)
@@ -55,6 +55,8 @@ ifneq ($(strip $(PZL_SUBBLOCKS)),)
 export SYNTH_BLACKBOXES = $(PZL_SUBBLOCKS)
 export SYNTH_CANONICALIZE_TCL = $(PZL_ROOT)/syn/pnr_blackbox.tcl
 export PDN_TCL = $(PZL_PDN_DIR)/BLOCKS_grid_strategy.tcl
+# the M5 and M6 core ring of that grid needs about 1.7 um outside the core
+export CORE_MARGIN = 2
 endif
 
 # the limit is raised so that the 1024-entry sine ROMs can become logic, and
