@@ -260,6 +260,46 @@ loop and demapper in per-carrier arrays and every unit's stage banks gated.
 The 8-carrier column is from the earlier RTL, and ``pzl_ted`` and the
 demapper blocks were not synthesized at 8 carriers.
 
+The passband Farrow filter, the folded frequency detector and the
+half-symbol hop came after that run. The blocks below were synthesized
+again on their own at 32 carriers, and the small build was synthesized
+whole on the RTL before those three changes. The other rows, the top and
+``pzl_ted`` with the hop state were not run again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 18 34
+
+   * - Block
+     - Cells
+     - Slack
+     - Source
+   * - ``pzl_interp``
+     - 36,449
+     - +579 ps
+     - ``make synth-pzl_interp``
+   * - ``pzl_interp_farrow``
+     - 12,890
+     - +901 ps
+     - ``make synth-pzl_interp_farrow``
+   * - ``pzl_cpr``
+     - 61,314
+     - +579 ps
+     - ``make synth-pzl_cpr``
+   * - ``pzl_cpr_detect``
+     - 21,911
+     - +1,209 ps
+     - ``make synth-pzl_cpr_detect``
+   * - ``pzl_demod``, 8 carriers
+     - 327,931
+     - +561 ps
+     - ``make synth-pzl_demod SYN_CARRIERS=8``, RTL before the three changes
+
+The Farrow filter's six constant taps are shift-add sums over their
+canonical signed digits, which took it from 15,981 to 12,890 cells and
+``pzl_interp`` from 42,287 to 36,449. The rest of ``pzl_cpr`` is 39,403
+cells, 597 under the layout limit.
+
 The whole large build (``make synth-pzl_demod``) came to 409,381 cells and
 65,149 flops, with 34 tiles, 1,202 clock gates and +399 ps of slack (worst
 path from ``paddr`` to a gap counter of ``pzl_ctx_stats``). Before the
@@ -279,7 +319,8 @@ What remains in each unit is mostly datapath and pipeline.
    * - Unit
      - Remaining cells at 32 carriers
    * - ``pzl_interp``
-     - Two Farrow rails of about 8,800 generic cells each, the active step
+     - Two Farrow rails (``pzl_interp_farrow``, 12,890 cells each after the
+       passband filter), the active step
        rows with their read multiplexer, the NCO and the queue
    * - ``pzl_ted``
      - Lock array (2,607 flop bits), stored normalized sample, mid sample
