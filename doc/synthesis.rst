@@ -264,7 +264,9 @@ The passband Farrow filter, the folded frequency detector and the
 half-symbol hop came after that run. The blocks below were synthesized
 again on their own at 32 carriers, and the small build was synthesized
 whole on the RTL before those three changes. The other rows, the top and
-``pzl_ted`` with the hop state were not run again.
+``pzl_ted`` as a whole were not run again. The hop state widens the lock
+word of ``pzl_ted_lock`` to 154 bits, so at 32 carriers its array moves
+from flop rows into tiles.
 
 .. list-table::
    :header-rows: 1
@@ -290,6 +292,10 @@ whole on the RTL before those three changes. The other rows, the top and
      - 21,911
      - +1,209 ps
      - ``make synth-pzl_cpr_detect``
+   * - ``pzl_ted_lock``
+     - 13,995
+     - +604 ps
+     - ``make synth-pzl_ted_lock``
    * - ``pzl_demod``, 8 carriers
      - 327,931
      - +561 ps

@@ -156,7 +156,7 @@ configuration moved into per-carrier arrays, and were not run again.
 | Es/N0 and frequency readback | against the generator's truth | ESN0 within 0.67 dB from 6 to 18 dB, FREQ within 4e-5 turn per symbol | `tgt-estimator` (small build) |
 | Clock at the slow corner, before placement | 2,353 ps | +399 ps at the top, every unit and sub-block positive at 32 carriers; the small build was not synthesized again | `make synth` |
 | Cells, large build | about 150,000 (guide) | 409,381 (65,149 flops, 34 tiles, 1,202 clock gates); 406,246 before the active configuration moved into arrays | `make synth-pzl_demod` |
-| Cells per layout block, 32 carriers | at most 40,000 | `pzl_ingress` 9,299, `pzl_mf_rail` 34,494 (rest of `pzl_mf` 13,177), `pzl_interp_farrow` 12,890 twice (rest of `pzl_interp` 10,669, whole unit 36,449), `pzl_ted_lock` 17,138 (before the hop), `pzl_cordic` 19,377, `pzl_ted_norm_recip` 15,911 (rest of `pzl_ted` 30,685), `pzl_cpr_detect` 21,911 (rest of `pzl_cpr` 39,403), `pzl_demap_project` 11,362, `pzl_demap_maxlog` 35,748, `pzl_demap_est` 25,434, `pzl_demap_avg` 16,213 (rest of `pzl_demap` 27,737), `pzl_ctx_apb` 31,068 (rest of `pzl_ctx` 23,150) | `make synth`, `syn/check.py` |
+| Cells per layout block, 32 carriers | at most 40,000 | `pzl_ingress` 9,299, `pzl_mf_rail` 34,494 (rest of `pzl_mf` 13,177), `pzl_interp_farrow` 12,890 twice (rest of `pzl_interp` 10,669, whole unit 36,449), `pzl_ted_lock` 13,995 (its lock array in tiles since the hop state), `pzl_cordic` 19,377, `pzl_ted_norm_recip` 15,911 (rest of `pzl_ted` 30,685), `pzl_cpr_detect` 21,911 (rest of `pzl_cpr` 39,403), `pzl_demap_project` 11,362, `pzl_demap_maxlog` 35,748, `pzl_demap_est` 25,434, `pzl_demap_avg` 16,213 (rest of `pzl_demap` 27,737), `pzl_ctx_apb` 31,068 (rest of `pzl_ctx` 23,150) | `make synth`, `syn/check.py` |
 | Layout of `pzl_ingress`, 32 carriers | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passed: no DRC violation, WC setup +1,051 ps and hold +31 ps, BC setup +1,273 ps and hold +24 ps (earlier RTL, before its stage banks were gated and with a minimum input delay of 50 ps) | `make pnr-pzl_ingress` |
 | Layout of `pzl_mf_rail`, 32 carriers | same | passed: no DRC violation, WC setup +802 ps and hold +31 ps, BC setup +1,417 ps and hold +16 ps (86,261 instances with fill and taps) | `make pnr PNR_BLOCKS=pzl_mf_rail` |
 | Synthesized netlist leaves reset from unknown state in Icarus | every control output known | passed on the large and the small build (RTL before the hop, the folded detector and the passband Farrow filter) | `make gl-reset` |
@@ -237,8 +237,8 @@ built. Tests that are expected to fail are also named in
   +561 ps on that RTL, but its units and sub-blocks were not synthesized at
   8 carriers. After the changes `pzl_interp` (36,449 cells, two
   `pzl_interp_farrow` of 12,890), `pzl_cpr_detect` (21,911) and the rest of
-  `pzl_cpr` (39,403, 597 under the limit) were synthesized again, and
-  `pzl_ted` with the hop state was not.
+  `pzl_cpr` (39,403, 597 under the limit) and `pzl_ted_lock` (13,995) were
+  synthesized again, and `pzl_ted` as a whole was not.
 * The whole large build is 409,381 cells against a guide of about
   150,000. Carrying the detector's loop configuration with the token through
   23 stages costs about 1,400 flops.
