@@ -140,6 +140,7 @@ configuration moved into per-carrier arrays, and were not run again.
 | Quantity | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
 | Open-loop S-curve, 4-PSK, roll-off 0.1, 7 dB | matches the NumPy S-curve, zero crossing at 0 for mu = 0 | every point within tolerance (CI run) | `tgt-timing-scurve` |
+| Timing jitter variance against the float loop, short runs, 32 carriers pooled | within 1 dB | -0.00 to +0.05 dB at the six operating points (mu = 1, 0, -1 at 5 and 10 dB) | `tgt-timing-jitter-p1_5db` and the five others |
 | Timing jitter variance against the float loop, mu = 1, 5 dB | within 1 dB per carrier | -0.69 to +0.58 dB over 32 carriers (earlier RTL) | `tgt-timing-jitter-long-p1_5db` |
 | same, mu = 1, 10 dB | within 1 dB | -0.52 to +0.15 dB (earlier RTL) | `tgt-timing-jitter-long-p1_10db` |
 | same, mu = 0, 5 dB and 10 dB | within 1 dB | -0.02 to +0.05 dB (earlier RTL) | `tgt-timing-jitter-long-0_5db`, `-0_10db` |
