@@ -166,7 +166,7 @@ configuration moved into per-carrier arrays, and were not run again.
 | Mutants | every one killed, proved equivalent or waived (at most two) | 29 killed, 1 waived (m23, whose line left the RTL with the signed-digit Farrow taps, was replaced by the new draw m42) | `make mutants` |
 | Line and branch coverage of the RTL over the top-level tests | at least 90% each, every cover point hit | 99.1% of lines (2,442 of 2,465), 97.5% of branches (803 of 824), 25 of 25 cover points, one exclusion | `make coverage` |
 | Formal, small build | proofs of isolation and sequence continuity, commit bounds and read-modify-write spacing | commit rules and the shadow lock proved unbounded by induction on `pzl_ctx_commit` and `pzl_ctx_apb`; the read-modify-write and token spacing of `pzl_ingress`, `pzl_mf`, `pzl_interp`, `pzl_cpr` and `pzl_demap` proved unbounded with the arithmetic cut; FIFO, beat and isolation properties of `pzl_ctx` bounded to 8 to 12 cycles; 23 runs pass in 7.8 minutes with two jobs | `make formal` |
-| CI wall time on this machine (8 cores) | about half an hour | 44.2 minutes for the whole of `.ci/run` on a clean clone, with a lower-priority synthesis and layout running beside it; the mutant run ends the tests, and the 17 formal runs follow coverage | `.ci/run` |
+| CI wall time on this machine (8 cores) | about half an hour | 43.0 minutes for the whole of `.ci/run` on a clean clone, with a lower-priority layout and target runs beside it; the mutant run (15.5 minutes) ends the tests, and the 23 formal runs follow coverage | `.ci/run` |
 
 ## Known issues
 
