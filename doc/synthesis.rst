@@ -549,11 +549,16 @@ and the rest of the unit is then laid out around abstracts of those macros.
    * - Rest of a unit (``make pnr-pzl_mf`` and the other units with a plan)
      - The sub-blocks in ``SYNTH_BLACKBOXES`` and ``GDS_ALLOW_EMPTY``, their
        abstracts in ``ADDITIONAL_LEFS``, ``WC_LIB_FILES`` and
-       ``BC_LIB_FILES``, ``PDN_TCL`` = ``BLOCKS_grid_strategy.tcl`` and
+       ``BC_LIB_FILES``, ``PDN_TCL`` = ``syn/pnr_pdn.tcl`` and
        ``CORE_MARGIN`` = 2 um for its M5 and M6 core ring
 
 A macro leaves M6 free, so that the parent's M6 straps can land on its M5
-power pins. The abstract step writes ``<module>.lef`` (every occupied layer
+power pins. ``syn/pnr_pdn.tcl`` is the platform's grid for a parent of
+macros (``BLOCKS_grid_strategy.tcl``) with one change. That grid joins M5
+to M6 over every macro, which leaves the M4 power pins of the register file
+tiles open, so the tiles of the rest get a grid of their own that joins M4
+to M5. A sub-block that contains tiles would need the same change in its
+own grid, and none of the present sub-blocks does. The abstract step writes ``<module>.lef`` (every occupied layer
 blocked), ``<module>_WC.lib`` and ``<module>_BC.lib`` (timing models of the
 routed block with its extracted parasitics) next to the block's final
 database in ``build/pnr/results/asap7/pzl_demod/<module>_n32``. The rest of
@@ -617,8 +622,10 @@ exists yet. ``pzl_ted_norm_recip``, ``pzl_cordic``, ``pzl_ctx_apb``,
 as the floorplan of the rest of ``pzl_mf``, with abstracts of the rail
 taken after its clock tree synthesis (``ABSTRACT_SOURCE`` = ``4_cts``):
 synthesis left the two rails as black boxes without parameters (14,899
-cells with the 21 tiles and 2 rails), and macro placement put the 23
-macros in a 269 um square die.
+cells with the 21 tiles and the 2 rails), macro placement put the 23
+macros in a die of 269 by 269 um, and the power grid joined the rails at
+M5 to M6 and the tiles at M4 to M5. Placement, routing and timing of the
+rest were not run.
 
 The minimum input delay of 450 ps remains an assumption for a block laid
 out on its own. In the rest of a unit the hold checks at the macro pins

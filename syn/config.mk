@@ -54,7 +54,7 @@ endif
 ifneq ($(strip $(PZL_SUBBLOCKS)),)
 export SYNTH_BLACKBOXES = $(PZL_SUBBLOCKS)
 export SYNTH_CANONICALIZE_TCL = $(PZL_ROOT)/syn/pnr_blackbox.tcl
-export PDN_TCL = $(PZL_PDN_DIR)/BLOCKS_grid_strategy.tcl
+export PDN_TCL = $(PZL_ROOT)/syn/pnr_pdn.tcl
 # the M5 and M6 core ring of that grid needs about 1.7 um outside the core
 export CORE_MARGIN = 2
 endif
