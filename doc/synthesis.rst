@@ -597,12 +597,12 @@ cells.
      - Make target and note
    * - ``pzl_ingress``
      - 0
-     - +1,051 / +31
-     - +1,273 / +24
-     - not recorded
-     - 27,888
-     - ``make pnr-pzl_ingress``, on the RTL before its stage banks were
-       gated and with a minimum input delay of 50 ps
+     - +1,023 / +21
+     - +1,349 / +12
+     - 9,299
+     - 25,126
+     - ``make pnr PNR_BLOCKS=pzl_ingress PNR_CORES=2``, 11,088 s of flow
+       on a shared machine
    * - ``pzl_mf_rail``
      - 0
      - +802 / +31
@@ -612,16 +612,18 @@ cells.
      - ``make pnr PNR_BLOCKS=pzl_mf_rail``, laid out whole with routing up
        to M7, before the macro flow
 
-No other block has passed layout. A layout of ``pzl_ingress`` on the
-current RTL and constraints was started, and the runs of
-``pzl_mf_rail`` as a macro and of the rest of ``pzl_mf`` were not
-completed, so neither a routed macro of the rail nor a rest of any unit
+Before its stage banks were gated and with a minimum input delay of 50 ps,
+``pzl_ingress`` had passed with WC setup +1,051 ps and hold +31 ps, BC
+setup +1,273 ps and hold +24 ps and 27,888 instances. No other block has
+passed layout. The run of ``pzl_mf_rail`` as a macro was stopped in
+detailed routing, because it could not have finished in the time
+available, so neither a routed macro of the rail nor a rest of any unit
 exists yet. ``pzl_ted_norm_recip``, ``pzl_cordic``, ``pzl_ctx_apb``,
 ``pzl_demap_project``, ``pzl_demap_avg``, ``pzl_demap_est`` and
 ``pzl_demap_maxlog`` were not laid out. The macro flow was checked as far
 as the floorplan of the rest of ``pzl_mf``, with abstracts of the rail
-taken after its clock tree synthesis (``ABSTRACT_SOURCE`` = ``4_cts``):
-synthesis left the two rails as black boxes without parameters (14,899
+taken after its clock tree synthesis (``ABSTRACT_SOURCE`` = ``4_cts``).
+Synthesis left the two rails as black boxes without parameters (14,899
 cells with the 21 tiles and the 2 rails), macro placement put the 23
 macros in a die of 269 by 269 um, and the power grid joined the rails at
 M5 to M6 and the tiles at M4 to M5. Placement, routing and timing of the
@@ -629,8 +631,8 @@ rest were not run.
 
 The minimum input delay of 450 ps remains an assumption for a block laid
 out on its own. In the rest of a unit the hold checks at the macro pins
-use the macros' models and the real clock tree of the rest, so the
-assumption is checked there for the paths into the sub-blocks, but no
+use the macros' models and the real clock tree of the rest, so a passed
+rest will check the assumption for the paths into its sub-blocks. No
 layout of the assembled top checks it for the units.
 
 ``make gl-reset`` runs the synthesized netlist in Icarus from unknown
