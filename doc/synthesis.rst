@@ -596,11 +596,16 @@ and the rest of the unit is then laid out around abstracts of those macros.
    * - Rest of a unit (``make pnr-pzl_mf`` and the other units with a plan)
      - The sub-blocks in ``SYNTH_BLACKBOXES`` and ``GDS_ALLOW_EMPTY``, their
        abstracts in ``ADDITIONAL_LEFS``, ``WC_LIB_FILES`` and
-       ``BC_LIB_FILES``, ``PDN_TCL`` = ``BLOCKS_grid_strategy.tcl`` and
+       ``BC_LIB_FILES``, ``PDN_TCL`` = ``syn/pnr_pdn.tcl`` and
        ``CORE_MARGIN`` = 2 um for its M5 and M6 core ring
 
 A macro leaves M6 free, so that the parent's M6 straps can land on its M5
-power pins. The abstract step writes ``<module>.lef`` (every occupied layer
+power pins. ``syn/pnr_pdn.tcl`` is the platform's grid for a parent of
+macros (``BLOCKS_grid_strategy.tcl``) with one change. That grid joins M5
+to M6 over every macro, which leaves the M4 power pins of the register file
+tiles open, so the tiles of the rest get a grid of their own that joins M4
+to M5. A sub-block that contains tiles would need the same change in its
+own grid, and none of the present sub-blocks does. The abstract step writes ``<module>.lef`` (every occupied layer
 blocked), ``<module>_WC.lib`` and ``<module>_BC.lib`` (timing models of the
 routed block with its extracted parasitics) next to the block's final
 database in ``build/pnr/results/asap7/pzl_demod/<module>_n32``. The rest of
@@ -639,12 +644,12 @@ cells.
      - Make target and note
    * - ``pzl_ingress``
      - 0
-     - +1,051 / +31
-     - +1,273 / +24
-     - not recorded
-     - 27,888
-     - ``make pnr-pzl_ingress``, on the RTL before its stage banks were
-       gated and with a minimum input delay of 50 ps
+     - +1,023 / +21
+     - +1,349 / +12
+     - 9,299
+     - 25,126
+     - ``make pnr PNR_BLOCKS=pzl_ingress PNR_CORES=2``, 11,088 s of flow
+       on a shared machine
    * - ``pzl_mf_rail``
      - 0
      - +802 / +31
@@ -654,23 +659,27 @@ cells.
      - ``make pnr PNR_BLOCKS=pzl_mf_rail``, laid out whole with routing up
        to M7, before the macro flow
 
-No other block has passed layout. A layout of ``pzl_ingress`` on the
-current RTL and constraints was started, and the runs of
-``pzl_mf_rail`` as a macro and of the rest of ``pzl_mf`` were not
-completed, so neither a routed macro of the rail nor a rest of any unit
+Before its stage banks were gated and with a minimum input delay of 50 ps,
+``pzl_ingress`` had passed with WC setup +1,051 ps and hold +31 ps, BC
+setup +1,273 ps and hold +24 ps and 27,888 instances. No other block has
+passed layout. The run of ``pzl_mf_rail`` as a macro was stopped in
+detailed routing, because it could not have finished in the time
+available, so neither a routed macro of the rail nor a rest of any unit
 exists yet. ``pzl_ted_norm_recip``, ``pzl_cordic``, ``pzl_ctx_apb``,
 ``pzl_demap_project``, ``pzl_demap_avg``, ``pzl_demap_est`` and
 ``pzl_demap_maxlog`` were not laid out. The macro flow was checked as far
 as the floorplan of the rest of ``pzl_mf``, with abstracts of the rail
-taken after its clock tree synthesis (``ABSTRACT_SOURCE`` = ``4_cts``):
-synthesis left the two rails as black boxes without parameters (14,899
-cells with the 21 tiles and 2 rails), and macro placement put the 23
-macros in a 269 um square die.
+taken after its clock tree synthesis (``ABSTRACT_SOURCE`` = ``4_cts``).
+Synthesis left the two rails as black boxes without parameters (14,899
+cells with the 21 tiles and the 2 rails), macro placement put the 23
+macros in a die of 269 by 269 um, and the power grid joined the rails at
+M5 to M6 and the tiles at M4 to M5. Placement, routing and timing of the
+rest were not run.
 
 The minimum input delay of 450 ps remains an assumption for a block laid
 out on its own. In the rest of a unit the hold checks at the macro pins
-use the macros' models and the real clock tree of the rest, so the
-assumption is checked there for the paths into the sub-blocks, but no
+use the macros' models and the real clock tree of the rest, so a passed
+rest will check the assumption for the paths into its sub-blocks. No
 layout of the assembled top checks it for the units.
 
 ``make gl-reset`` runs the synthesized netlist in Icarus from unknown
