@@ -84,7 +84,7 @@ Constraints
      - 2,353 ps
      - ``clk``
    * - Input delay, maximum and minimum
-     - 470 ps, 50 ps
+     - 470 ps, 450 ps
      - Every input except ``clk`` and ``rst_n``
    * - Output delay, maximum and minimum
      - 470 ps, 0 ps

@@ -158,7 +158,7 @@ configuration moved into per-carrier arrays, and were not run again.
 | Clock at the slow corner, before placement | 2,353 ps | +399 ps at the top, every unit and sub-block positive at 32 carriers; the small build was not synthesized again | `make synth` |
 | Cells, large build | about 150,000 (guide) | 409,381 (65,149 flops, 34 tiles, 1,202 clock gates); 406,246 before the active configuration moved into arrays | `make synth-pzl_demod` |
 | Cells per layout block, 32 carriers | at most 40,000 | `pzl_ingress` 9,299, `pzl_mf_rail` 34,494 (rest of `pzl_mf` 13,177), `pzl_interp_farrow` 12,890 twice (rest of `pzl_interp` 10,669, whole unit 36,449), `pzl_ted_lock` 13,995 (its lock array in tiles since the hop state), `pzl_cordic` 19,377, `pzl_ted_norm_recip` 15,911 (rest of `pzl_ted` 30,685), `pzl_cpr_detect` 21,911 (rest of `pzl_cpr` 39,403), `pzl_demap_project` 11,362, `pzl_demap_maxlog` 35,748, `pzl_demap_est` 25,434, `pzl_demap_avg` 16,213 (rest of `pzl_demap` 27,737), `pzl_ctx_apb` 31,068 (rest of `pzl_ctx` 23,150) | `make synth`, `syn/check.py` |
-| Layout of `pzl_ingress`, 32 carriers | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passed: no DRC violation, WC setup +1,051 ps and hold +31 ps, BC setup +1,273 ps and hold +24 ps (earlier RTL, before its stage banks were gated and with a minimum input delay of 50 ps) | `make pnr-pzl_ingress` |
+| Layout of `pzl_ingress`, 32 carriers | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passed: no DRC violation, WC setup +1,023 ps and hold +21 ps, BC setup +1,349 ps and hold +12 ps (25,126 instances) | `make pnr PNR_BLOCKS=pzl_ingress` |
 | Layout of `pzl_mf_rail`, 32 carriers | same | passed: no DRC violation, WC setup +802 ps and hold +31 ps, BC setup +1,417 ps and hold +16 ps (86,261 instances with fill and taps) | `make pnr PNR_BLOCKS=pzl_mf_rail` |
 | Synthesized netlist leaves reset from unknown state in Icarus | every control output known | passed on the large and the small build (RTL before the hop, the folded detector and the passband Farrow filter) | `make gl-reset` |
 | Synthesized small build against the bit-exact model | every beat matches | `random_qpsk` and `random_mixed`, 13,749 and 13,509 beats matched (RTL before the hop, the folded detector and the passband Farrow filter; 1,805 s) | `make gl-test` |
@@ -215,9 +215,14 @@ built. Tests that are expected to fail are also named in
   carrier there.
 * The M2M4 estimate reads up to 0.8 dB high on 16-APSK at 18 dB with the
   reset `EST`. The floating-point M2M4 shows the same bias.
-* Layout: `make pnr` passed on `pzl_ingress` (before its stage banks were
-  gated, with a minimum input delay of 50 ps) and on `pzl_mf_rail`. The
-  other layout blocks are not laid out. The minimum input delay of 450 ps in
+* Layout: `make pnr` passed on `pzl_ingress` and on `pzl_mf_rail` laid out
+  whole (routing up to M7). Sub-blocks can now be laid out as macros
+  (routing and power grid up to M5) and the rest of a unit around their
+  abstract views (`make pnr-pzl_mf` after `make pnr-pzl_mf_rail`), but no
+  macro and no rest has been routed; the rest of `pzl_mf` was taken only to
+  macro placement. The other layout blocks are not laid out: on the loaded
+  machine the detailed routing of `pzl_ingress` alone took about 1.5 of its
+  3.1 hours. Two attempts were made. The minimum input delay of 450 ps in
   `syn/constraints.sdc` assumes that the parent launches every block input
   from the end of the same clock tree, and no layout of the assembled top
   checks it.
