@@ -66,5 +66,12 @@ export SYNTH_MEMORY_MAX_BITS = 16384
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 
+# pzl_ctx_apb has every carrier's shadows and readback fields as ports, about
+# 11,600 pins, which need a die perimeter of about 1,100 um at the placer's
+# spacing on M4 and M5, so its die is sized by its pins and not by its cells
+ifeq ($(SYN_TOP),pzl_ctx_apb)
+export CORE_UTILIZATION = 5
+endif
+
 export NUM_CORES ?= $(shell nproc)
 export TMPDIR = /tmp
