@@ -1,13 +1,11 @@
 set clock_period 2353
 set input_delay_max 470
 
-# a block's inputs are launched by registers and tiles of the parent at the end
-# of the same clock tree, so they cannot arrive before that tree's insertion
-# delay and a clock-to-q. With 50 ps the matched filter rail, whose history
-# input goes straight into gated-clock registers, needed more hold buffers than
-# the flow allows. The value is an assumption about the parent, and only a hold
-# check of the assembled top can confirm it.
-set input_delay_min 450
+# a block's inputs are launched by registers of its neighbours on the same
+# clock tree, so they arrive no earlier than a block's smallest clock insertion
+# delay plus its registers' smallest clock-to-output at the fast corner, and
+# syn/pnr_check.py fails a layout whose own earliest launch is below this value
+set input_delay_min 100
 set output_delay_max 470
 set output_delay_min 0
 

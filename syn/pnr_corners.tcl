@@ -25,4 +25,40 @@ foreach corner $::env(CORNERS) {
   puts $report "$corner setup [corner_slack $corner max]"
   puts $report "$corner hold [corner_slack $corner min]"
 }
+
+# earliest launch of a register output, which bounds the minimum input delay
+# that this block supports as a launcher for its neighbours
+proc min_insertion {} {
+  set latency none
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    foreach transition {rise fall} {
+      set arrival [get_property $pin arrival_min_$transition]
+      if {$arrival ne "" && ($latency eq "none" || $arrival < $latency)} {
+        set latency $arrival
+      }
+    }
+  }
+  return $latency
+}
+
+proc min_clock_to_output {} {
+  set delay none
+  foreach pin [all_registers -edge_triggered -output_pins] {
+    foreach edge [get_timing_edges -to $pin] {
+      if {![get_property [get_property $edge from_pin] is_register_clock]} {
+        continue
+      }
+      foreach transition {rise fall} {
+        set value [get_property $edge delay_min_$transition]
+        if {$delay eq "none" || $value < $delay} {
+          set delay $value
+        }
+      }
+    }
+  }
+  return $delay
+}
+
+puts $report "launch insertion [min_insertion]"
+puts $report "launch clock_to_output [min_clock_to_output]"
 close $report
