@@ -1449,10 +1449,12 @@ read-modify-write of the ingress and the matched filter are proved without
 a bound on ``pzl_ingress`` and ``pzl_mf``, and the read-modify-write and
 token spacing of the interpolator, the carrier loop and the demapper are
 proved without a bound on ``pzl_interp``, ``pzl_cpr`` and ``pzl_demap``
-with their arithmetic cut. The FIFO, beat and isolation properties are
-bounded proofs from reset on the whole of ``pzl_ctx``, with carriers 0 and 1
-live and the other six held disabled: no token, report or gap names them and
-no ``COMMIT`` write sets their bits. Sequence continuity, FIFO reads, drop
+with their arithmetic cut. The FIFO and beat properties are bounded proofs
+from reset on the whole of ``pzl_ctx``, with carriers 0 and 1 live and the
+other six held disabled: no token, report or gap names them and no
+``COMMIT`` write sets their bits. The isolation of ``pzl_ctx`` is proved
+without a bound on two copies of it under the same restrictions, except
+under output backpressure, where it is a bounded proof. Sequence continuity, FIFO reads, drop
 flags, drop reports and beat content are also stated on ``pzl_ctx_egress``
 alone, the part of ``pzl_ctx`` that holds the write words, the FIFOs and
 the output queue, with invariants for an unbounded proof. That induction
@@ -1487,7 +1489,8 @@ isolation of the units in front of ``pzl_ctx`` rests on simulation
    * - ``dv/formal/pzl_formal_ctx.sv``
      - One ``pzl_ctx`` with the model of the FIFO and beat properties
    * - ``dv/formal/pzl_formal_iso.sv``
-     - Two copies of ``pzl_ctx`` that share one carrier's stimulus
+     - Two copies of ``pzl_ctx`` that share one carrier's stimulus, with
+       the relational invariants and the cut ring-ratio output
    * - ``dv/formal/pzl_formal_apb.sv``
      - APB requester, a setup phase followed by an access phase that waits
        for ``pready``
@@ -1892,25 +1895,115 @@ number expected next at the sink and the symbols skipped at the sink.
      - A ``DROPS`` read returns at least the symbols skipped at the sink and
        at most that plus the symbols written and not yet delivered, so no
        symbol is lost without being counted
-   * - ``pzl_formal_iso_beats``
-     - The two copies receive the same tokens of the shared carrier and
-       independent tokens of the other carrier, with independent sinks. The
-       beats of the shared carrier with the tracked ``SEQ`` are equal in
-       every bit, ``DROP`` included when neither sink applies backpressure
-   * - ``pzl_formal_iso_config``
-     - The two copies see the same APB accesses, except that the other
-       carrier's registers are written with independent offsets and data and
-       its ``COMMIT`` bit is independent, and independent reports, gaps and
-       ``ing_active_enable`` for the other carrier. The shared carrier's
-       shadow fields, ``ctx_pending`` and ``ctx_direct_apply``, the global
-       registers and ``pready`` are equal in both copies
 
-Drop flags under backpressure are not compared between the copies, because
-:doc:`interface` lets the shared arbitration decide which symbols are
-dropped. ``ctx_align_hold`` is not compared either, because a direct apply of
-the other carrier holds the slot counter for every carrier. The two
-isolation properties have no concurrent form, since one simulation has one
-copy.
+Isolation
+~~~~~~~~~
+
+The isolation harness holds two copies of ``pzl_ctx``. Carrier A, chosen
+once as carrier 0 or 1, has the same stimulus in both copies, and carrier
+B, the other live carrier, is free in each copy. :doc:`interface`
+(Sequence numbers, drops and ordering) lets the content of a symbol depend
+only on its own carrier's input and configuration and keeps the beats of a
+carrier in the order of its symbols. The interleaving of carriers is free,
+and under sustained backpressure the choice of dropped symbols depends on
+the sink and on the shared arbitration. The harness therefore compares A's
+beats in full without backpressure and, under backpressure, compares each
+beat of A without ``DROP``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Constraint in the two copies
+   * - ``dmp_*`` tokens
+     - A's tokens in the same cycles with the same content and
+       ``dmp_apply``. B's tokens are free. Both follow the spacing of the
+       FIFO proofs
+   * - ``*_applied_*``, ``ing_gap_*``, ``ing_active_enable``
+     - Equal for A, free for B
+   * - ``ted_lock``, ``cpr_lock``, ``cpr_acquiring``, ``cpr_freq``,
+       ``dmp_esn0``, ``ing_agc_gain``, ``mf_active_set``
+     - Equal for A, free for B, zero for the disabled carriers
+   * - ``ing_idle``, ``ing_resync_busy``, ``ing_slot_error``,
+       ``mf_coef_rd_data``
+     - Global, equal
+   * - APB
+     - The same access in the same cycle. In the second copy an access to
+       B's block has its own offset and data and a ``COMMIT`` write its own
+       bit for B. Writes to the global registers, to the disabled carriers
+       and to the coefficients are global writes and equal. A ``RING``
+       stall of B starts in both copies or in neither (restriction)
+   * - ``m_axis_tready``
+     - High in both copies (``iso-beats``, ``iso-config``), or free in each
+       copy (``iso-tracked``)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``pzl_formal_iso_beats``
+     - Without backpressure the first copy presents a beat of A in exactly
+       the cycles in which the second does, and the two beats are equal in
+       all 64 bits (payload, ``SEQ``, ``DROP`` and ``CARRIER``)
+   * - ``pzl_formal_iso_tracked``
+     - With independent sinks, the beats of A with the tracked ``SEQ`` are
+       equal in both copies except for ``DROP``
+   * - ``pzl_formal_iso_config``
+     - In every cycle ``pready``, the global registers, the resync pulse,
+       A's shadow fields and 16-APSK constants, and A's ``ctx_pending``,
+       ``ctx_mark_pending`` and ``ctx_direct_apply`` are equal
+   * - ``pzl_formal_iso_readback``
+     - A read of A's block or of a global register other than
+       ``IRQ_STATUS`` returns the same ``prdata`` and ``pslverr``, and of
+       ``COMMIT`` the same bit of A. This covers the shadows, ``STATUS``,
+       ``ESN0``, ``FREQ``, ``GAPS``, ``DROPS`` and ``AGC_GAIN`` of A
+   * - ``pzl_formal_iso_errors``
+     - Every access outside B's block and the coefficient region ends with
+       the same ``pslverr``
+
+Without backpressure each FIFO holds at most one symbol, so A's beats are
+equal in the same cycles, which is stronger than the free timing of the
+specification. ``IRQ_STATUS`` and ``irq`` collect the events of every
+carrier, and ``ctx_align_hold`` holds the slot counter for every carrier
+after any direct apply, so they are not compared. A coefficient set is
+shared storage and a write to it is refused while any carrier's shadow or
+active set selects it. The harness treats coefficient writes as global
+writes, equal in both copies, and compares neither their ``pslverr`` nor the
+write strobe to the coefficient memory, which is in ``pzl_mf``.
+
+A ``RING`` write stalls the bus for 24 cycles, so B's stall delays the next
+access of A as well. To keep the two buses in step, the harness assumes
+that ``ctx_ring_request`` is equal in both copies, which excludes a ``RING``
+write of B in one copy only and one that is refused in one copy only. B's
+gamma is free. The ring-ratio unit is the arithmetic of ``pzl_ctx`` and is
+cut (``cutpoint`` of ``ring_apsk`` in both copies). Its output is assumed
+equal in both copies in a cycle in which both are at the last step and took
+the same gamma in their first step. Every register of the result is loaded
+from that gamma during the 24 steps, so the real unit meets the assumption
+and the cut only adds behaviours.
+
+The unbounded runs close with relational invariants (``*_state``). In each
+copy, no FIFO holds more than one symbol, at most one of the two is not
+empty, the queue holds at most its head, a count equals the write pointer
+minus the read pointer, and the input stage follows the last token. Between
+the copies, A's write word, the FIFO row at A's read pointer, the input
+stage, the read in flight and the head of the queue are equal when they
+hold A, and so are the bus, the ring step, A's commit state (pending, report
+set, row load, enable and drain timer), the empty-pipeline count, A's
+``GAPS`` and ``DROPS`` counters, ``SLOT_ERRORS`` and ``IRQ_ENABLE``.
+
+``pzl_ctx`` is the last unit of the chain. Its beat proof takes A's
+``dmp_*`` tokens equal in the same cycles, which is the output statement of
+a two-copy proof of the demapper, and its configuration proof gives the
+equal shadows, pending state and direct apply of A that the units in front
+take as A's configuration. The per-unit statements thus compose into the
+isolation of the chain where each unit in front has such a proof, with the
+same global events held equal. The isolation properties have no concurrent
+form, since one simulation has one copy. ``tb-isolation`` checks isolation
+at the top.
 
 Results
 ~~~~~~~

@@ -3,7 +3,7 @@ FORMAL_DIR := build/formal
 FORMAL_JOBS ?= 2
 
 FORMAL_CTX_TASKS := fifo content drop_count fifo_cover
-FORMAL_ISO_TASKS := beats config cover
+FORMAL_ISO_TASKS := beats config tracked cover
 FORMAL_COMMIT_TASKS := commit_drain_cover shadow commit commit_cover shadow_cover
 FORMAL_SPACING_TASKS := ingress mf ingress_cover mf_cover
 FORMAL_RMW_TASKS := interp cpr demap interp_cover cpr_cover demap_cover
