@@ -1453,8 +1453,9 @@ with their arithmetic cut. The FIFO and beat properties are bounded proofs
 from reset on the whole of ``pzl_ctx``, with carriers 0 and 1 live and the
 other six held disabled: no token, report or gap names them and no
 ``COMMIT`` write sets their bits. The isolation of ``pzl_ctx`` is proved
-without a bound on two copies of it under the same restrictions, except
-under output backpressure, where it is a bounded proof. Sequence continuity, FIFO reads, drop
+without a bound on two copies of it under the same restrictions, except for
+the beats under output backpressure, which have a bounded proof. Sequence
+continuity, FIFO reads, drop
 flags, drop reports and beat content are also stated on ``pzl_ctx_egress``
 alone, the part of ``pzl_ctx`` that holds the write words, the FIFOs and
 the output queue, with invariants for an unbounded proof. That induction
@@ -1908,7 +1909,9 @@ carrier in the order of its symbols. The interleaving of carriers is free,
 and under sustained backpressure the choice of dropped symbols depends on
 the sink and on the shared arbitration. The harness therefore compares A's
 beats in full without backpressure and, under backpressure, compares each
-beat of A without ``DROP``.
+beat of A without ``DROP``. A's registers and readback are compared with and
+without backpressure, except for A's ``DROPS`` counter under
+backpressure.
 
 .. list-table::
    :header-rows: 1
@@ -1935,8 +1938,9 @@ beat of A without ``DROP``.
        and to the coefficients are global writes and equal. A ``RING``
        stall of B starts in both copies or in neither (restriction)
    * - ``m_axis_tready``
-     - High in both copies (``iso-beats``, ``iso-config``), or free in each
-       copy (``iso-tracked``)
+     - High in both copies (``iso-beats``), or high in both copies or free
+       in each, chosen once (``iso-config``), or free in each copy
+       (``iso-tracked``)
 
 .. list-table::
    :header-rows: 1
@@ -1959,20 +1963,23 @@ beat of A without ``DROP``.
      - A read of A's block or of a global register other than
        ``IRQ_STATUS`` returns the same ``prdata`` and ``pslverr``, and of
        ``COMMIT`` the same bit of A. This covers the shadows, ``STATUS``,
-       ``ESN0``, ``FREQ``, ``GAPS``, ``DROPS`` and ``AGC_GAIN`` of A
+       ``ESN0``, ``FREQ``, ``GAPS``, ``DROPS`` (without backpressure only)
+       and ``AGC_GAIN`` of A
    * - ``pzl_formal_iso_errors``
      - Every access outside B's block and the coefficient region ends with
        the same ``pslverr``
 
 Without backpressure each FIFO holds at most one symbol, so A's beats are
 equal in the same cycles, which is stronger than the free timing of the
-specification. ``IRQ_STATUS`` and ``irq`` collect the events of every
-carrier, and ``ctx_align_hold`` holds the slot counter for every carrier
-after any direct apply, so they are not compared. A coefficient set is
-shared storage and a write to it is refused while any carrier's shadow or
-active set selects it. The harness treats coefficient writes as global
-writes, equal in both copies, and compares neither their ``pslverr`` nor the
-write strobe to the coefficient memory, which is in ``pzl_mf``.
+specification. ``iso-beats`` keeps the bus idle without losing a case,
+because the ``cone`` run shows that the beats depend on no APB input.
+``IRQ_STATUS`` and ``irq`` collect the events of every carrier, and
+``ctx_align_hold`` holds the slot counter for every carrier after any direct
+apply, so they are not compared. A coefficient set is shared storage and a
+write to it is refused while any carrier's shadow or active set selects it.
+The harness treats coefficient writes as global writes, equal in both
+copies, and compares neither their ``pslverr`` nor the write strobe to the
+coefficient memory, which is in ``pzl_mf``.
 
 A ``RING`` write stalls the bus for 24 cycles, so B's stall delays the next
 access of A as well. To keep the two buses in step, the harness assumes
@@ -1986,14 +1993,16 @@ from that gamma during the 24 steps, so the real unit meets the assumption
 and the cut only adds behaviours.
 
 The unbounded runs close with relational invariants (``*_state``). In each
-copy, no FIFO holds more than one symbol, at most one of the two is not
-empty, the queue holds at most its head, a count equals the write pointer
-minus the read pointer, and the input stage follows the last token. Between
-the copies, A's write word, the FIFO row at A's read pointer, the input
-stage, the read in flight and the head of the queue are equal when they
-hold A, and so are the bus, the ring step, A's commit state (pending, report
-set, row load, enable and drain timer), the empty-pipeline count, A's
-``GAPS`` and ``DROPS`` counters, ``SLOT_ERRORS`` and ``IRQ_ENABLE``.
+copy, a count equals the write pointer minus the read pointer and the input
+stage follows the last token. Without backpressure, in addition, no FIFO
+holds more than one symbol, at most one of the two is not empty and the
+queue holds at most its head. Between the copies, A's symbol in the input
+stage is equal, and without backpressure so are A's write word, the FIFO
+row at A's read pointer, the read in flight and the head of the queue when
+they hold A. The bus, the ring step, A's commit state (pending, report set,
+row load, enable and drain timer), the empty-pipeline count, A's ``GAPS``
+counter, ``SLOT_ERRORS``, ``IRQ_ENABLE`` and, without backpressure, A's
+``DROPS`` counter are equal too.
 
 ``pzl_ctx`` is the last unit of the chain. Its beat proof takes A's
 ``dmp_*`` tokens equal in the same cycles, which is the output statement of
@@ -2078,15 +2087,21 @@ parallel on the shared machine, and vary with its load.
      - abc bmc3
      - 35 s
    * - ``iso-beats``
-     - ``iso_beats``
+     - ``iso_beats``, ``fifo_state``, ``flow_state``, ``token_state`` and
+       ``egress_state``
+     - Unbounded, k-induction over 2 cycles
+     - smtbmc yices
+     - 36 s
+   * - ``iso-config``
+     - ``iso_config``, ``iso_readback``, ``iso_errors`` and the invariants
+     - Unbounded, k-induction over 2 cycles
+     - smtbmc yices
+     - 149 s
+   * - ``iso-tracked``
+     - ``iso_tracked``
      - Bounded, 8 cycles
      - abc bmc3
-     - 32 s
-   * - ``iso-config``
-     - ``iso_config``
-     - Bounded, 12 cycles
-     - abc bmc3
-     - 52 s
+     - 76 s
    * - ``commit-commit_cover``, ``commit-commit_drain_cover``,
        ``commit-shadow_cover``, ``spacing-ingress_cover``,
        ``spacing-mf_cover``, ``rmw-interp_cover``, ``rmw-cpr_cover``,
@@ -2094,7 +2109,7 @@ parallel on the shared machine, and vary with its load.
      - The covers listed below
      - Cover
      - smtbmc yices
-     - 8, 93, 5, 9, 10, 212, 15, 28, 31 and 19 s
+     - 8, 93, 5, 9, 10, 212, 15, 28, 31 and 175 s
 
 The commit and spacing proofs hold in every reachable state, so they need
 no depth argument. They close within a few cycles because the invariants
@@ -2110,11 +2125,15 @@ cycles. ``ctx-fifo`` stops one cycle short of the others because its four
 properties together took over five minutes at 12 cycles. Each of these runs
 slowed down sharply from about 11 cycles on with abc bmc3 and with smtbmc
 (yices, bitwuzla and boolector), and abc pdr run for several minutes did
-not converge. ``iso-beats`` covers the first beats of the shared carrier
-with tokens of the other carrier around them, since two copies reach only 8
-cycles in the time budget. ``iso-config`` allows up to five APB accesses per
-copy, enough to write ``CFG``, commit and apply the shared carrier while the
-other carrier is written and committed differently.
+not converge. ``iso-tracked`` covers the first beats of A with tokens of B
+around them and independent sinks, since two copies reach only 8 cycles in
+the time budget. Its property holds only below one ``SEQ`` wrap. With one
+sink stalled while 65,536 symbols of A arrive, the two copies can deliver
+different symbols under the same ``SEQ``, so an unbounded form would need
+the bound on outstanding symbols and the content and order invariants of
+the ``egress-*`` proofs, which do not close at the product's FIFO depth and
+``SEQ`` width (`Output FIFO`_). A k-induction of ``iso_tracked`` over 4
+cycles with the invariants of ``iso-config`` ended ``UNKNOWN`` after 50 s.
 
 Each run that proves has a cover run, which must reach every cover
 statement with smtbmc and yices, so that the constraints are shown not to
@@ -2170,9 +2189,12 @@ carrier 0 alone.
      - 12
      - A beat of each carrier, the tracked beat and a stalled beat
    * - ``iso-cover``
-     - 8
-     - The tracked beat in both copies, and a beat of the other carrier
-       next to the shared carrier's beat in the second copy
+     - 30
+     - The tracked beat in both copies, a beat of A in both copies after a
+       beat of B in the second copy only, a direct apply of A while B's
+       pending bit differs between the copies, a non-zero readback of A,
+       and the end of a ``RING`` write of B with a different gamma in each
+       copy
 
 In a cover run the solver does not check assertions, so ``make formal``
 counts only the cover properties (named ``pzl_formal_cover_*``) of the cover
@@ -2206,8 +2228,14 @@ induction step. To name the property that a fault breaks, each was run again
 as a bounded check from reset without the invariants (``SPEC_ONLY``), with
 abc bmc3 to 230 cycles for the commit unit and with smtbmc to 30 cycles for
 the spacing harnesses, and the first failure is listed. The faults of the
-``pzl_ctx`` proofs are planted at its ports, between the unit and the
-harness, and their runs use two solver steps per clock cycle.
+FIFO and beat proofs of ``pzl_ctx`` are planted at its ports, between the
+unit and the harness, and their runs use two solver steps per clock cycle.
+The faults of its isolation proofs are deliberate test bugs in a copy of the
+RTL that let one carrier reach into the other's state. Each made the
+k-induction of its unbounded run fail, and each was run again without the
+invariants as a bounded check from reset with smtbmc and yices to 24 solver
+steps. ``pzl_formal_iso_tracked`` was checked in its own run (``iso-tracked``,
+abc bmc3, 16 steps).
 
 For the interpolator, carrier loop and demapper, one property each was shown
 against a fault, on a copy of the RTL outside the tree, and only in the
@@ -2289,13 +2317,28 @@ been shown against a fault.
      - Bit 15 of the read data inverted
      - Solver step 5
    * - ``pzl_formal_iso_beats``
-     - Bit 0 of the second copy's shared-carrier beat inverted after a
-       token of the other carrier
-     - Solver step 9
+     - Read pointer of carriers 0 and 1 also advanced by a read of the
+       other one (``pzl_ctx_egress``)
+     - Solver step 11
+   * - ``pzl_formal_iso_tracked``
+     - The same fault
+     - Solver step 11
    * - ``pzl_formal_iso_config``
-     - Bit 0 of the second copy's shared ``CFG`` inverted while the other
-       carrier is pending
+     - A ``COMMIT`` bit also sets the pending bit of the carrier paired
+       with it (index xor 1, ``pzl_ctx_commit``)
      - Solver step 7
+   * - ``pzl_formal_iso_readback``
+     - ``CFG`` read back from the carrier of the previous access
+       (``pzl_ctx_apb``)
+     - Solver step 11
+   * - ``pzl_formal_iso_readback``
+     - A gap also counted for the carrier paired with it (index xor 1,
+       ``pzl_ctx_stats``)
+     - Solver step 5
+   * - ``pzl_formal_iso_errors``
+     - A shadow write refused while the carrier paired with it is pending
+       (index xor 1, ``pzl_ctx_apb``)
+     - Solver step 11
    * - ``cone``
      - ``dmp_llr`` left out of the permitted inputs
      - Netlist check fails
@@ -2366,10 +2409,14 @@ forms and the tests named:
   is open with the other egress properties, and that ``pzl_ctx_stats``
   counts every drop report is checked only in simulation
   (``tb-backpressure``).
-* Isolation is proved for ``pzl_ctx`` only, and for its beats to 8 cycles.
-  No two-copy harness of a unit in front of it exists, and the whole chain
-  was not attempted, so their isolation rests on ``tb-isolation`` and the
-  unit tests.
+* Under output backpressure the isolation of the beats of ``pzl_ctx`` is
+  proved only to 8 cycles (``iso-tracked``), and ``DROP`` and A's ``DROPS``
+  are not compared. The unbounded isolation proofs keep the tokens to the
+  spacing of the FIFO proofs, assume that a ``RING`` stall of B starts in
+  both copies or in neither, and hold the global inputs equal.
+* No two-copy harness of a unit in front of ``pzl_ctx`` exists, and the
+  whole chain was not attempted, so their isolation rests on
+  ``tb-isolation`` and the unit tests.
 * The detector (``pzl_ted``) has no read-modify-write or spacing proof
   (its unit checker's spacing assertions in simulation). The ``2N``
   spacing of its output is assumed at the input of the carrier loop proof.

@@ -22,7 +22,7 @@ cover: smtbmc yices
 [script]
 read_verilog -formal pzl_formal_clock.v
 beats: read_slang -D QUIET_BUS -D CHECK_ISO_BEATS -f pzl_formal_iso.f
-config: read_slang -D CHECK_ISO_CONFIG -f pzl_formal_iso.f
+config: read_slang -D BACKPRESSURE -D CHECK_ISO_CONFIG -f pzl_formal_iso.f
 tracked: read_slang -D QUIET_BUS -D BACKPRESSURE -D CHECK_ISO_TRACKED -f pzl_formal_iso.f
 cover: read_slang -D COVER -f pzl_formal_iso.f
 prep -top pzl_formal_iso

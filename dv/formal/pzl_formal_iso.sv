@@ -380,7 +380,10 @@ module pzl_formal_iso (
   wire        read_access = psel[0] && penable[0] && pready[0] && !pwrite[0];
   wire        a_block = read_address[15:6] == PZL_CARRIER_BASE[15:6] + 10'(carrier_a);
   wire        compared_global = read_address < PZL_CTX_GLOBAL_END && read_address != PZL_REG_IRQ_STATUS;
-  wire [31:0] read_mask = read_address == COMMIT_ADDR ? 32'd1 << carrier_a : ~32'd0;
+  // under backpressure a's drops depend on the sink and the arbitration
+  wire        drops_read = read_address[5:0] == PZL_CREG_DROPS;
+  wire [31:0] read_mask = read_address == COMMIT_ADDR ? 32'd1 << carrier_a
+                          : (a_block && drops_read && backpressure) ? 32'd0 : ~32'd0;
 
   // the error of an access to b's block or to the coefficients, whose lock reads every carrier's set, may differ
   wire [15:0] access_address = paddr[15:0];
@@ -538,30 +541,37 @@ module pzl_formal_iso (
     assign irq_enable[k]  = g_copy[k].u_ctx.u_stats.ctx_irq_enable;
   end
 
-`ifndef BACKPRESSURE
 `ifndef SPEC_ONLY
-  // each copy: one symbol per cycle in and out, so no fifo holds more than one symbol
+`ifndef CHECK_ISO_TRACKED
+  // each copy: the input stage follows the last token, and without backpressure a symbol
+  // leaves in each cycle, so no fifo holds more than one symbol
   for (genvar k = 0; k < COPIES; k++) begin : g_flow
     wire [SLOT_W-1:0] last_slot_of = last_slot[SLOT_W*k+:SLOT_W];
+    reg               fifo_ok;
     reg               flow_ok;
 
     always @* begin
-      flow_ok = queue_valid[k][DEPTH-1:1] == '0 && 2'(count[k][0] != '0) + 2'(count[k][1] != '0) <= 2'd1
-                && !read_bank[k] && (!inflight[k] || inflight_carrier[k] < SLOT_W'(LIVE))
+      fifo_ok = !read_bank[k] && (!inflight[k] || inflight_carrier[k] < SLOT_W'(LIVE))
                 && valid_s0[k] == last_valid[k]
                 && (!valid_s0[k] || (slot_s0[k] == last_slot_of && slot_s0[k] < SLOT_W'(LIVE)
-                    && (!word_valid[k][slot_s0[k]] || word_read[k] == g_copy[k].u_ctx.u_egress.word_stored_s0)
-                    && count[k][slot_s0[k]] == '0));
+                    && (!word_valid[k][slot_s0[k]] || word_read[k] == g_copy[k].u_ctx.u_egress.word_stored_s0)));
+      flow_ok = queue_valid[k][DEPTH-1:1] == '0 && 2'(count[k][0] != '0) + 2'(count[k][1] != '0) <= 2'd1
+                && (!valid_s0[k] || count[k][slot_s0[k]] == '0);
       for (int c = 0; c < LIVE; c++) begin
-        if (count[k][c] > 1 || write_pointer[k][c] - read_pointer[k][c] != count[k][c][PZL_FIFO_AW-1:0]) flow_ok = 1'b0;
+        if (count[k][c] > PZL_CTX_COUNT_W'(PZL_FIFO_DEPTH)
+            || write_pointer[k][c] - read_pointer[k][c] != count[k][c][PZL_FIFO_AW-1:0]) fifo_ok = 1'b0;
+        if (count[k][c] > 1) flow_ok = 1'b0;
       end
       for (int c = LIVE; c < NUM_CARRIERS; c++) begin
-        if (count[k][c] != '0 || word_valid[k][c]) flow_ok = 1'b0;
+        if (count[k][c] != '0 || word_valid[k][c]) fifo_ok = 1'b0;
       end
     end
 
     always @* begin
-      if (checking) pzl_formal_iso_flow_state: assert (flow_ok);
+      if (checking) begin
+        pzl_formal_iso_fifo_state: assert (fifo_ok);
+        if (!backpressure) pzl_formal_iso_flow_state: assert (flow_ok);
+      end
     end
   end
 
@@ -578,9 +588,12 @@ module pzl_formal_iso (
 
   always @* begin
     if (checking) begin
+      pzl_formal_iso_token_state: assert (a_s0[0] == a_s0[1]
+          && (!a_s0[0] || (token_s0[0] == token_s0[1] && apply_s0[0] == apply_s0[1])));
+    end
+    if (checking && !backpressure) begin
       pzl_formal_iso_egress_state: assert (word_valid[0][carrier_a] == word_valid[1][carrier_a]
           && (!word_valid[0][carrier_a] || word_a[0] == word_a[1])
-          && a_s0[0] == a_s0[1] && (!a_s0[0] || (token_s0[0] == token_s0[1] && apply_s0[0] == apply_s0[1]))
           && count[0][carrier_a] == count[1][carrier_a]
           && read_pointer[0][carrier_a] == read_pointer[1][carrier_a]
           && (count[0][carrier_a] == '0 || read_row_a[0] == read_row_a[1])
@@ -612,7 +625,7 @@ module pzl_formal_iso (
           && report_a[0] == report_a[1] && load_a[0] == load_a[1] && enabled_a[0] == enabled_a[1]
           && drain_a[0] == drain_a[1] && idle_run[0] == idle_run[1] && idle_run[0] <= PZL_CTX_DRAIN_W'(PZL_DRAIN_CYCLES)
           && load_a[0] <= LOAD_W'(2 * NUM_CARRIERS) && drain_a[0] <= PZL_CTX_DRAIN_W'(PZL_DRAIN_CYCLES));
-      pzl_formal_iso_stats_state: assert (gaps_a[0] == gaps_a[1] && drops_a[0] == drops_a[1]
+      pzl_formal_iso_stats_state: assert (gaps_a[0] == gaps_a[1] && (backpressure || drops_a[0] == drops_a[1])
           && slot_errors[0] == slot_errors[1] && irq_enable[0] == irq_enable[1]);
     end
   end
