@@ -1852,10 +1852,10 @@ state is marked as a restriction of the proof.
      - Zero
    * - APB
      - Free accesses, except that ``RING`` is never written (restriction:
-       the ring-ratio unit is arithmetic and its 24-cycle stall would let
-       the two copies' buses drift apart). In the single-copy harness
-       ``DROPS`` is never written either (restriction: a clear would reset
-       the counter that the drop count is compared with)
+       the ring-ratio unit is arithmetic) and ``DROPS`` is never written
+       either (restriction: a clear would reset the counter that the drop
+       count is compared with). The isolation harness takes both
+       (`Isolation`_)
 
 The beats of ``pzl_ctx`` depend on no APB input. ``make formal`` checks this
 on the netlist first (run ``cone``): the input cone of ``m_axis_tdata`` and
@@ -2424,8 +2424,9 @@ forms and the tests named:
   which a marked commit clears is proved from its report set, not from the
   sample counts of the ingress and the interpolator. Those cycle bounds are
   checked in simulation by ``a_pending_bound`` of ``pzl_ctx_checker``.
-* ``RING`` writes, ``DROPS`` clears and non-zero readback inputs are not
-  part of any ``pzl_ctx`` proof. ``pzl_formal_shadow_lock`` does cover
-  ``RING`` writes.
+* ``RING`` writes, ``DROPS`` clears and non-zero readback inputs are part
+  of no single-copy ``pzl_ctx`` proof. ``pzl_formal_shadow_lock`` covers
+  ``RING`` writes, and ``iso-config`` takes all three with the ring-ratio
+  output cut.
 * A run whose counterexample replay exceeds its time-out ends in
   ``TIMEOUT`` instead of ``FAIL``. ``make formal`` fails in both cases.
