@@ -1997,8 +1997,10 @@ copy, a count equals the write pointer minus the read pointer and the input
 stage follows the last token. Without backpressure, in addition, no FIFO
 holds more than one symbol, at most one of the two is not empty and the
 queue holds at most its head. Between the copies, A's symbol in the input
-stage is equal, and without backpressure so are A's write word, the FIFO
-row at A's read pointer, the read in flight and the head of the queue when
+stage and the ``SEQ`` in A's write word are equal also under backpressure,
+so every symbol of A takes the same ``SEQ`` in both copies (``iso-config``).
+Without backpressure A's whole write word, the FIFO row at A's read
+pointer, the read in flight and the head of the queue are equal too when
 they hold A. The bus, the ring step, A's commit state (pending, report set,
 row load, enable and drain timer), the empty-pipeline count, A's ``GAPS``
 counter, ``SLOT_ERRORS``, ``IRQ_ENABLE`` and, without backpressure, A's
@@ -2091,12 +2093,12 @@ parallel on the shared machine, and vary with its load.
        ``egress_state``
      - Unbounded, k-induction over 2 cycles
      - smtbmc yices
-     - 36 s
+     - 54 s
    * - ``iso-config``
      - ``iso_config``, ``iso_readback``, ``iso_errors`` and the invariants
      - Unbounded, k-induction over 2 cycles
      - smtbmc yices
-     - 149 s
+     - 134 s
    * - ``iso-tracked``
      - ``iso_tracked``
      - Bounded, 8 cycles

@@ -589,7 +589,9 @@ module pzl_formal_iso (
   always @* begin
     if (checking) begin
       pzl_formal_iso_token_state: assert (a_s0[0] == a_s0[1]
-          && (!a_s0[0] || (token_s0[0] == token_s0[1] && apply_s0[0] == apply_s0[1])));
+          && (!a_s0[0] || (token_s0[0] == token_s0[1] && apply_s0[0] == apply_s0[1]))
+          && word_valid[0][carrier_a] == word_valid[1][carrier_a]
+          && (!word_valid[0][carrier_a] || word_a[0][PZL_FIFO_AW+:PZL_SEQ_W] == word_a[1][PZL_FIFO_AW+:PZL_SEQ_W]));
     end
     if (checking && !backpressure) begin
       pzl_formal_iso_egress_state: assert (word_valid[0][carrier_a] == word_valid[1][carrier_a]
