@@ -2136,6 +2136,14 @@ the bound on outstanding symbols and the content and order invariants of
 the ``egress-*`` proofs, which do not close at the product's FIFO depth and
 ``SEQ`` width (`Output FIFO`_). A k-induction of ``iso_tracked`` over 4
 cycles with the invariants of ``iso-config`` ended ``UNKNOWN`` after 50 s.
+A second form was tried without a bound: in runs in which neither copy
+drops a symbol of A, each copy delivers A's symbols in ``SEQ`` order without
+a gap, and the symbol with the tracked ``SEQ`` carries the same token in
+both copies. Its invariants tie every entry of A in the queue, the read in
+flight and the FIFO to its ``SEQ``. The k-induction over 2 cycles found no
+counterexample but did not finish within 420 s with yices, nor within
+15 minutes with bitwuzla, on the loaded machine, so this form is not part of
+``make formal``.
 
 Each run that proves has a cover run, which must reach every cover
 statement with smtbmc and yices, so that the constraints are shown not to
