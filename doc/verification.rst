@@ -1449,10 +1449,13 @@ read-modify-write of the ingress and the matched filter are proved without
 a bound on ``pzl_ingress`` and ``pzl_mf``, and the read-modify-write and
 token spacing of the interpolator, the carrier loop and the demapper are
 proved without a bound on ``pzl_interp``, ``pzl_cpr`` and ``pzl_demap``
-with their arithmetic cut. The FIFO, beat and isolation properties are
-bounded proofs from reset on the whole of ``pzl_ctx``, with carriers 0 and 1
-live and the other six held disabled: no token, report or gap names them and
-no ``COMMIT`` write sets their bits. Sequence continuity, FIFO reads, drop
+with their arithmetic cut. The FIFO and beat properties are bounded proofs
+from reset on the whole of ``pzl_ctx``, with carriers 0 and 1 live and the
+other six held disabled: no token, report or gap names them and no
+``COMMIT`` write sets their bits. The isolation of ``pzl_ctx`` is proved
+without a bound on two copies of it under the same restrictions, except for
+the beats under output backpressure, which have a bounded proof. Sequence
+continuity, FIFO reads, drop
 flags, drop reports and beat content are also stated on ``pzl_ctx_egress``
 alone, the part of ``pzl_ctx`` that holds the write words, the FIFOs and
 the output queue, with invariants for an unbounded proof. That induction
@@ -1487,7 +1490,8 @@ isolation of the units in front of ``pzl_ctx`` rests on simulation
    * - ``dv/formal/pzl_formal_ctx.sv``
      - One ``pzl_ctx`` with the model of the FIFO and beat properties
    * - ``dv/formal/pzl_formal_iso.sv``
-     - Two copies of ``pzl_ctx`` that share one carrier's stimulus
+     - Two copies of ``pzl_ctx`` that share one carrier's stimulus, with
+       the relational invariants and the cut ring-ratio output
    * - ``dv/formal/pzl_formal_apb.sv``
      - APB requester, a setup phase followed by an access phase that waits
        for ``pready``
@@ -1848,10 +1852,10 @@ state is marked as a restriction of the proof.
      - Zero
    * - APB
      - Free accesses, except that ``RING`` is never written (restriction:
-       the ring-ratio unit is arithmetic and its 24-cycle stall would let
-       the two copies' buses drift apart). In the single-copy harness
-       ``DROPS`` is never written either (restriction: a clear would reset
-       the counter that the drop count is compared with)
+       the ring-ratio unit is arithmetic) and ``DROPS`` is never written
+       either (restriction: a clear would reset the counter that the drop
+       count is compared with). The isolation harness takes both
+       (`Isolation`_)
 
 The beats of ``pzl_ctx`` depend on no APB input. ``make formal`` checks this
 on the netlist first (run ``cone``): the input cone of ``m_axis_tdata`` and
@@ -1892,25 +1896,125 @@ number expected next at the sink and the symbols skipped at the sink.
      - A ``DROPS`` read returns at least the symbols skipped at the sink and
        at most that plus the symbols written and not yet delivered, so no
        symbol is lost without being counted
-   * - ``pzl_formal_iso_beats``
-     - The two copies receive the same tokens of the shared carrier and
-       independent tokens of the other carrier, with independent sinks. The
-       beats of the shared carrier with the tracked ``SEQ`` are equal in
-       every bit, ``DROP`` included when neither sink applies backpressure
-   * - ``pzl_formal_iso_config``
-     - The two copies see the same APB accesses, except that the other
-       carrier's registers are written with independent offsets and data and
-       its ``COMMIT`` bit is independent, and independent reports, gaps and
-       ``ing_active_enable`` for the other carrier. The shared carrier's
-       shadow fields, ``ctx_pending`` and ``ctx_direct_apply``, the global
-       registers and ``pready`` are equal in both copies
 
-Drop flags under backpressure are not compared between the copies, because
-:doc:`interface` lets the shared arbitration decide which symbols are
-dropped. ``ctx_align_hold`` is not compared either, because a direct apply of
-the other carrier holds the slot counter for every carrier. The two
-isolation properties have no concurrent form, since one simulation has one
-copy.
+Isolation
+~~~~~~~~~
+
+The isolation harness holds two copies of ``pzl_ctx``. Carrier A, chosen
+once as carrier 0 or 1, has the same stimulus in both copies, and carrier
+B, the other live carrier, is free in each copy. :doc:`interface`
+(Sequence numbers, drops and ordering) lets the content of a symbol depend
+only on its own carrier's input and configuration and keeps the beats of a
+carrier in the order of its symbols. The interleaving of carriers is free,
+and under sustained backpressure the choice of dropped symbols depends on
+the sink and on the shared arbitration. The harness therefore compares A's
+beats in full without backpressure and, under backpressure, compares each
+beat of A without ``DROP``. A's registers and readback are compared with and
+without backpressure, except for A's ``DROPS`` counter under
+backpressure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Constraint in the two copies
+   * - ``dmp_*`` tokens
+     - A's tokens in the same cycles with the same content and
+       ``dmp_apply``. B's tokens are free. Both follow the spacing of the
+       FIFO proofs
+   * - ``*_applied_*``, ``ing_gap_*``, ``ing_active_enable``
+     - Equal for A, free for B
+   * - ``ted_lock``, ``cpr_lock``, ``cpr_acquiring``, ``cpr_freq``,
+       ``dmp_esn0``, ``ing_agc_gain``, ``mf_active_set``
+     - Equal for A, free for B, zero for the disabled carriers
+   * - ``ing_idle``, ``ing_resync_busy``, ``ing_slot_error``,
+       ``mf_coef_rd_data``
+     - Global, equal
+   * - APB
+     - The same access in the same cycle. In the second copy an access to
+       B's block has its own offset and data and a ``COMMIT`` write its own
+       bit for B. Writes to the global registers, to the disabled carriers
+       and to the coefficients are global writes and equal. A ``RING``
+       stall of B starts in both copies or in neither (restriction)
+   * - ``m_axis_tready``
+     - High in both copies (``iso-beats``), or high in both copies or free
+       in each, chosen once (``iso-config``), or free in each copy
+       (``iso-tracked``)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``pzl_formal_iso_beats``
+     - Without backpressure the first copy presents a beat of A in exactly
+       the cycles in which the second does, and the two beats are equal in
+       all 64 bits (payload, ``SEQ``, ``DROP`` and ``CARRIER``)
+   * - ``pzl_formal_iso_tracked``
+     - With independent sinks, the beats of A with the tracked ``SEQ`` are
+       equal in both copies except for ``DROP``
+   * - ``pzl_formal_iso_config``
+     - In every cycle ``pready``, the global registers, the resync pulse,
+       A's shadow fields and 16-APSK constants, and A's ``ctx_pending``,
+       ``ctx_mark_pending`` and ``ctx_direct_apply`` are equal
+   * - ``pzl_formal_iso_readback``
+     - A read of A's block or of a global register other than
+       ``IRQ_STATUS`` returns the same ``prdata`` and ``pslverr``, and of
+       ``COMMIT`` the same bit of A. This covers the shadows, ``STATUS``,
+       ``ESN0``, ``FREQ``, ``GAPS``, ``DROPS`` (without backpressure only)
+       and ``AGC_GAIN`` of A
+   * - ``pzl_formal_iso_errors``
+     - Every access outside B's block and the coefficient region ends with
+       the same ``pslverr``
+
+Without backpressure each FIFO holds at most one symbol, so A's beats are
+equal in the same cycles, which is stronger than the free timing of the
+specification. ``iso-beats`` keeps the bus idle without losing a case,
+because the ``cone`` run shows that the beats depend on no APB input.
+``IRQ_STATUS`` and ``irq`` collect the events of every carrier, and
+``ctx_align_hold`` holds the slot counter for every carrier after any direct
+apply, so they are not compared. A coefficient set is shared storage and a
+write to it is refused while any carrier's shadow or active set selects it.
+The harness treats coefficient writes as global writes, equal in both
+copies, and compares neither their ``pslverr`` nor the write strobe to the
+coefficient memory, which is in ``pzl_mf``.
+
+A ``RING`` write stalls the bus for 24 cycles, so B's stall delays the next
+access of A as well. To keep the two buses in step, the harness assumes
+that ``ctx_ring_request`` is equal in both copies, which excludes a ``RING``
+write of B in one copy only and one that is refused in one copy only. B's
+gamma is free. The ring-ratio unit is the arithmetic of ``pzl_ctx`` and is
+cut (``cutpoint`` of ``ring_apsk`` in both copies). Its output is assumed
+equal in both copies in a cycle in which both are at the last step and took
+the same gamma in their first step. Every register of the result is loaded
+from that gamma during the 24 steps, so the real unit meets the assumption
+and the cut only adds behaviours.
+
+The unbounded runs close with relational invariants (``*_state``). In each
+copy, a count equals the write pointer minus the read pointer and the input
+stage follows the last token. Without backpressure, in addition, no FIFO
+holds more than one symbol, at most one of the two is not empty and the
+queue holds at most its head. Between the copies, A's symbol in the input
+stage and the ``SEQ`` in A's write word are equal also under backpressure,
+so every symbol of A takes the same ``SEQ`` in both copies (``iso-config``).
+Without backpressure A's whole write word, the FIFO row at A's read
+pointer, the read in flight and the head of the queue are equal too when
+they hold A. The bus, the ring step, A's commit state (pending, report set,
+row load, enable and drain timer), the empty-pipeline count, A's ``GAPS``
+counter, ``SLOT_ERRORS``, ``IRQ_ENABLE`` and, without backpressure, A's
+``DROPS`` counter are equal too.
+
+``pzl_ctx`` is the last unit of the chain. Its beat proof takes A's
+``dmp_*`` tokens equal in the same cycles, which is the output statement of
+a two-copy proof of the demapper, and its configuration proof gives the
+equal shadows, pending state and direct apply of A that the units in front
+take as A's configuration. The per-unit statements thus compose into the
+isolation of the chain where each unit in front has such a proof, with the
+same global events held equal. The isolation properties have no concurrent
+form, since one simulation has one copy. ``tb-isolation`` checks isolation
+at the top.
 
 Results
 ~~~~~~~
@@ -1985,15 +2089,21 @@ parallel on the shared machine, and vary with its load.
      - abc bmc3
      - 35 s
    * - ``iso-beats``
-     - ``iso_beats``
+     - ``iso_beats``, ``fifo_state``, ``flow_state``, ``token_state`` and
+       ``egress_state``
+     - Unbounded, k-induction over 2 cycles
+     - smtbmc yices
+     - 54 s
+   * - ``iso-config``
+     - ``iso_config``, ``iso_readback``, ``iso_errors`` and the invariants
+     - Unbounded, k-induction over 2 cycles
+     - smtbmc yices
+     - 134 s
+   * - ``iso-tracked``
+     - ``iso_tracked``
      - Bounded, 8 cycles
      - abc bmc3
-     - 32 s
-   * - ``iso-config``
-     - ``iso_config``
-     - Bounded, 12 cycles
-     - abc bmc3
-     - 52 s
+     - 76 s
    * - ``commit-commit_cover``, ``commit-commit_drain_cover``,
        ``commit-shadow_cover``, ``spacing-ingress_cover``,
        ``spacing-mf_cover``, ``rmw-interp_cover``, ``rmw-cpr_cover``,
@@ -2001,7 +2111,7 @@ parallel on the shared machine, and vary with its load.
      - The covers listed below
      - Cover
      - smtbmc yices
-     - 8, 93, 5, 9, 10, 212, 15, 28, 31 and 19 s
+     - 8, 93, 5, 9, 10, 212, 15, 28, 31 and 175 s
 
 The commit and spacing proofs hold in every reachable state, so they need
 no depth argument. They close within a few cycles because the invariants
@@ -2017,11 +2127,23 @@ cycles. ``ctx-fifo`` stops one cycle short of the others because its four
 properties together took over five minutes at 12 cycles. Each of these runs
 slowed down sharply from about 11 cycles on with abc bmc3 and with smtbmc
 (yices, bitwuzla and boolector), and abc pdr run for several minutes did
-not converge. ``iso-beats`` covers the first beats of the shared carrier
-with tokens of the other carrier around them, since two copies reach only 8
-cycles in the time budget. ``iso-config`` allows up to five APB accesses per
-copy, enough to write ``CFG``, commit and apply the shared carrier while the
-other carrier is written and committed differently.
+not converge. ``iso-tracked`` covers the first beats of A with tokens of B
+around them and independent sinks, since two copies reach only 8 cycles in
+the time budget. Its property holds only below one ``SEQ`` wrap. With one
+sink stalled while 65,536 symbols of A arrive, the two copies can deliver
+different symbols under the same ``SEQ``, so an unbounded form would need
+the bound on outstanding symbols and the content and order invariants of
+the ``egress-*`` proofs, which do not close at the product's FIFO depth and
+``SEQ`` width (`Output FIFO`_). A k-induction of ``iso_tracked`` over 4
+cycles with the invariants of ``iso-config`` ended ``UNKNOWN`` after 50 s.
+A second form was tried without a bound: in runs in which neither copy
+drops a symbol of A, each copy delivers A's symbols in ``SEQ`` order without
+a gap, and the symbol with the tracked ``SEQ`` carries the same token in
+both copies. Its invariants tie every entry of A in the queue, the read in
+flight and the FIFO to its ``SEQ``. The k-induction over 2 cycles found no
+counterexample but did not finish within 420 s with yices, nor within
+15 minutes with bitwuzla, on the loaded machine, so this form is not part of
+``make formal``.
 
 Each run that proves has a cover run, which must reach every cover
 statement with smtbmc and yices, so that the constraints are shown not to
@@ -2077,9 +2199,12 @@ carrier 0 alone.
      - 12
      - A beat of each carrier, the tracked beat and a stalled beat
    * - ``iso-cover``
-     - 8
-     - The tracked beat in both copies, and a beat of the other carrier
-       next to the shared carrier's beat in the second copy
+     - 30
+     - The tracked beat in both copies, a beat of A in both copies after a
+       beat of B in the second copy only, a direct apply of A while B's
+       pending bit differs between the copies, a non-zero readback of A,
+       and the end of a ``RING`` write of B with a different gamma in each
+       copy
 
 In a cover run the solver does not check assertions, so ``make formal``
 counts only the cover properties (named ``pzl_formal_cover_*``) of the cover
@@ -2113,8 +2238,14 @@ induction step. To name the property that a fault breaks, each was run again
 as a bounded check from reset without the invariants (``SPEC_ONLY``), with
 abc bmc3 to 230 cycles for the commit unit and with smtbmc to 30 cycles for
 the spacing harnesses, and the first failure is listed. The faults of the
-``pzl_ctx`` proofs are planted at its ports, between the unit and the
-harness, and their runs use two solver steps per clock cycle.
+FIFO and beat proofs of ``pzl_ctx`` are planted at its ports, between the
+unit and the harness, and their runs use two solver steps per clock cycle.
+The faults of its isolation proofs are deliberate test bugs in a copy of the
+RTL that let one carrier reach into the other's state. Each made the
+k-induction of its unbounded run fail, and each was run again without the
+invariants as a bounded check from reset with smtbmc and yices to 24 solver
+steps. ``pzl_formal_iso_tracked`` was checked in its own run (``iso-tracked``,
+abc bmc3, 16 steps).
 
 For the interpolator, carrier loop and demapper, one property each was shown
 against a fault, on a copy of the RTL outside the tree, and only in the
@@ -2196,13 +2327,28 @@ been shown against a fault.
      - Bit 15 of the read data inverted
      - Solver step 5
    * - ``pzl_formal_iso_beats``
-     - Bit 0 of the second copy's shared-carrier beat inverted after a
-       token of the other carrier
-     - Solver step 9
+     - Read pointer of carriers 0 and 1 also advanced by a read of the
+       other one (``pzl_ctx_egress``)
+     - Solver step 11
+   * - ``pzl_formal_iso_tracked``
+     - The same fault
+     - Solver step 11
    * - ``pzl_formal_iso_config``
-     - Bit 0 of the second copy's shared ``CFG`` inverted while the other
-       carrier is pending
+     - A ``COMMIT`` bit also sets the pending bit of the carrier paired
+       with it (index xor 1, ``pzl_ctx_commit``)
      - Solver step 7
+   * - ``pzl_formal_iso_readback``
+     - ``CFG`` read back from the carrier of the previous access
+       (``pzl_ctx_apb``)
+     - Solver step 11
+   * - ``pzl_formal_iso_readback``
+     - A gap also counted for the carrier paired with it (index xor 1,
+       ``pzl_ctx_stats``)
+     - Solver step 5
+   * - ``pzl_formal_iso_errors``
+     - A shadow write refused while the carrier paired with it is pending
+       (index xor 1, ``pzl_ctx_apb``)
+     - Solver step 11
    * - ``cone``
      - ``dmp_llr`` left out of the permitted inputs
      - Netlist check fails
@@ -2273,10 +2419,14 @@ forms and the tests named:
   is open with the other egress properties, and that ``pzl_ctx_stats``
   counts every drop report is checked only in simulation
   (``tb-backpressure``).
-* Isolation is proved for ``pzl_ctx`` only, and for its beats to 8 cycles.
-  No two-copy harness of a unit in front of it exists, and the whole chain
-  was not attempted, so their isolation rests on ``tb-isolation`` and the
-  unit tests.
+* Under output backpressure the isolation of the beats of ``pzl_ctx`` is
+  proved only to 8 cycles (``iso-tracked``), and ``DROP`` and A's ``DROPS``
+  are not compared. The unbounded isolation proofs keep the tokens to the
+  spacing of the FIFO proofs, assume that a ``RING`` stall of B starts in
+  both copies or in neither, and hold the global inputs equal.
+* No two-copy harness of a unit in front of ``pzl_ctx`` exists, and the
+  whole chain was not attempted, so their isolation rests on
+  ``tb-isolation`` and the unit tests.
 * The detector (``pzl_ted``) has no read-modify-write or spacing proof
   (its unit checker's spacing assertions in simulation). The ``2N``
   spacing of its output is assumed at the input of the carrier loop proof.
@@ -2284,8 +2434,9 @@ forms and the tests named:
   which a marked commit clears is proved from its report set, not from the
   sample counts of the ingress and the interpolator. Those cycle bounds are
   checked in simulation by ``a_pending_bound`` of ``pzl_ctx_checker``.
-* ``RING`` writes, ``DROPS`` clears and non-zero readback inputs are not
-  part of any ``pzl_ctx`` proof. ``pzl_formal_shadow_lock`` does cover
-  ``RING`` writes.
+* ``RING`` writes, ``DROPS`` clears and non-zero readback inputs are part
+  of no single-copy ``pzl_ctx`` proof. ``pzl_formal_shadow_lock`` covers
+  ``RING`` writes, and ``iso-config`` takes all three with the ring-ratio
+  output cut.
 * A run whose counterexample replay exceeds its time-out ends in
   ``TIMEOUT`` instead of ``FAIL``. ``make formal`` fails in both cases.
