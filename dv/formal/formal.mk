@@ -12,6 +12,8 @@ FORMAL_OPEN_RUNS := egress-fifo egress-no_drop egress-content egress-fifo_cover
 FORMAL_RUNS := cone $(addprefix commit-,$(FORMAL_COMMIT_TASKS)) \
                $(addprefix spacing-,$(FORMAL_SPACING_TASKS)) $(addprefix rmw-,$(FORMAL_RMW_TASKS)) \
                $(addprefix ctx-,$(FORMAL_CTX_TASKS)) $(addprefix iso-,$(FORMAL_ISO_TASKS))
+FORMAL_ISO_FRONT_TASKS := ingress mf ingress_cover mf_cover
+FORMAL_RUNS += $(addprefix isofront-,$(FORMAL_ISO_FRONT_TASKS))
 
 # inputs allowed in the cone of the output beats of pzl_ctx
 FORMAL_BEAT_INPUTS := clk rst_n m_axis_tready dmp_valid dmp_slot dmp_llr dmp_hard dmp_mod dmp_tlock dmp_clock
@@ -68,6 +70,10 @@ formal-ctx-%:
 formal-iso-%:
 	@cd dv/formal && timeout 900 $(SBY) -f -d ../../$(FORMAL_DIR)/iso-$* pzl_ctx_iso.sby $* \
 	  > ../../$(FORMAL_DIR)/iso-$*.log 2>&1 || true
+
+formal-isofront-%:
+	@cd dv/formal && timeout 900 $(SBY) -f -d ../../$(FORMAL_DIR)/isofront-$* pzl_iso_front.sby $* \
+	  > ../../$(FORMAL_DIR)/isofront-$*.log 2>&1 || true
 
 formal-clean:
 	rm -rf $(FORMAL_DIR)
