@@ -2086,6 +2086,210 @@ counts only the cover properties (named ``pzl_formal_cover_*``) of the cover
 runs. The same-row assertion of the tile models is checked in every bounded
 run.
 
+Isolation of the ingress and matched filter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``pzl_formal_iso_ingress.sv`` and ``pzl_formal_iso_mf.sv`` each hold two
+copies of one unit on the small build. A tracked carrier (A) is chosen in
+the first cycle and held. Its inputs and every global input are the same in
+both copies, and every other carrier has free inputs of its own in each
+copy. The two-carrier case of the requirement (A equal, B free, six
+disabled) is therefore one of the cases proved, and so is any mix of the
+other seven carriers. Both runs are in ``pzl_iso_front.sby`` and prove
+without a bound by k-induction.
+
+The isolation statement of :doc:`interface` does not extend to the slot
+counter, which is global. The first valid sample after reset or after a
+resync sets the counter for every carrier, a resync is a register action,
+and a direct apply of any carrier holds the alignment for three cycles
+(`Commit rules`_). The ingress harness holds these equal, as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Ingress input
+     - Between the copies
+   * - Sample (``tvalid``, ``tdata``, ``tuser``) in a cycle whose slot is
+       A. The slot is the counter when aligned and ``tuser`` otherwise
+     - Equal
+   * - ``tvalid`` and ``tuser`` while either copy's counter is unaligned
+     - Equal (alignment)
+   * - ``ctx_resync``, ``ctx_align_hold``, ``ctx_agc``
+     - Equal (global)
+   * - A's word of ``ctx_shadow_cfg``, ``ctx_direct_apply[A]``, a mark that
+       names A and its target
+     - Equal
+   * - Samples and ``tuser`` of every other slot once aligned, the other
+       carriers' configuration words, direct applies and marks
+     - Free
+   * - Matched filter input
+     - Between the copies
+   * - Token of A (``ing_valid`` with ``ing_slot`` = A, and its first flag,
+       apply flag, sample count and sample)
+     - Equal
+   * - A's word of ``ctx_shadow_cfg``, ``ctx_direct_apply[A]``
+     - Equal
+   * - Coefficient writes and the coefficient read address
+     - Equal (global)
+   * - A's history row at power-up
+     - Equal. The history has no reset
+   * - Tokens of the other carriers, their configuration words and direct
+       applies
+     - Free, except that two tokens of one carrier are at least ``N``
+       cycles apart in each copy, as ``pzl_formal_ing_token_spacing``
+       proves at the ingress output
+
+The arithmetic is cut with ``cutpoint`` in both copies. A cut value is free
+in every solver step, and the harness assumes the two copies' values equal
+only when the block's inputs were equal. Both ingress blocks are
+combinational, so their inputs are compared in the same cycle. The filter
+rails are pipelined, so the harness keeps per-copy delay lines of the
+comparison of the rail's window register and of the coefficient word and
+applies the assumption only when both copies have a token at the output
+stage. The window holds the history word, already masked by the first flag,
+and the new sample, so it is the whole of the rail's data input.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Cut value
+     - Block
+     - Equal when equal
+   * - ``ing_product_i_s2``, ``ing_product_q_s2``
+     - Gain multiply with the rounding term
+     - ``ing_i_s2`` (or ``ing_q_s2``) and ``ing_gain_s2``, same cycle
+   * - ``ing_new_gain_s7``
+     - Gain update and clamp
+     - ``ing_update_s7``, ``ing_gain_s7``, ``ing_step_s7``, same cycle
+   * - ``mf_filtered_q`` of ``u_rail_i`` and ``u_rail_q``
+     - Pre-add, products, adder tree, rounding and saturation of one rail
+     - ``mf_window_s2`` of the rail 10 cycles earlier and ``mf_coef_s3``
+       9 cycles earlier, with a token at stage 12 in both copies
+
+The slot counter, the resync stop, the count and target arrays with their
+valid bits (started, armed), the enables, the gain rows, the level detector
+and loop step registers, every stage register, the history array with its
+tiles, the coefficient table, the active set, the set select and the
+window register with its write-back stay real.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Property
+     - Statement
+   * - ``pzl_formal_iso_ing_token``
+     - A token of A leaves one copy exactly when it leaves the other
+       (``ing_valid`` with ``ing_slot`` = A), with equal ``ing_first``,
+       ``ing_apply``, ``ing_scnt``, ``ing_i`` and ``ing_q``
+   * - ``pzl_formal_iso_ing_report``
+     - The gap and slot error reports on A's slot, the apply report of A,
+       ``ing_active_enable[A]`` and A's gain in ``ing_agc_gain`` are equal
+   * - ``pzl_formal_iso_ing_global``
+     - ``ing_tready``, ``ing_aligned``, ``ing_resync_busy`` and ``ing_idle``
+       are equal, so the other carriers' samples never move the counter
+   * - ``pzl_formal_iso_mf_token``
+     - A token of A leaves one copy exactly when it leaves the other
+       (``mf_valid`` with ``mf_slot`` = A), with equal ``mf_first``,
+       ``mf_scnt``, ``mf_i`` and ``mf_q``, and the read-ahead
+       ``mf_pre_valid`` with ``mf_pre_slot`` = A is equal too
+   * - ``pzl_formal_iso_mf_report``
+     - The apply report of A, ``mf_active_set[A]`` and ``mf_coef_rd_data``
+       are equal
+
+The relational invariants (``*_state``) say that the counter, the resync
+stop and the slot of stages s1 and s2 are equal in both copies, that A's
+valid bits, enable, gain row, sample count row (while started), target
+row (while armed) and history row are equal, that the coefficient tables
+are equal, and that whenever one copy holds a token of A in a stage the
+other holds it in the same stage with the same contents, read data and
+delay-line comparisons included. The single-copy invariants
+``pzl_formal_iso_mf_copy_state`` and ``pzl_formal_iso_mf_input_state`` tie
+the rails' valid pipelines and the harness's token history to the unit's
+valid and slot pipeline.
+
+The unit proofs compose into the isolation of the chain from the input to
+the matched filter output. A's tokens at the ingress output are equal in
+both copies, and these are exactly the equal tokens of A that the matched
+filter proof assumes. The other carriers' tokens are free at the matched
+filter input apart from the spacing, which ``pzl_formal_ing_token_spacing``
+proves for anything the ingress emits, so the proof covers every token
+the ingress can produce for them. The configuration, direct applies and
+global registers come from ``pzl_ctx``, and ``pzl_formal_iso_config``
+compares A's shadow fields, A's direct apply and the global registers in
+two copies of it, as a bounded proof (`FIFO and beats`_). A cut block is a pure function of the inputs listed,
+so the real block meets every cut assumption and each proof holds with the
+real arithmetic. The marks that the ingress takes from ``pzl_interp`` are
+assumed equal for A and are covered by that unit's own proof.
+
+Each run was measured alone with ``make formal-isofront-<task>`` on the
+shared machine, whose load was high, so the times vary with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 20 20
+
+   * - Run
+     - Properties
+     - Proof
+     - Time
+   * - ``isofront-ingress``
+     - ``iso_ing_token``, ``iso_ing_report``, ``iso_ing_global`` and the
+       invariants
+     - Unbounded, k-induction over 6 cycles, smtbmc bitwuzla
+     - INGRESS_TIME
+   * - ``isofront-mf``
+     - ``iso_mf_token``, ``iso_mf_report`` and the invariants
+     - Unbounded, k-induction over 2 cycles, smtbmc bitwuzla
+     - MF_TIME
+   * - ``isofront-ingress_cover``
+     - A token of A that is not its first, after the copies' outputs
+       differed on another carrier
+     - Cover, reached in cycle INGRESS_COVER_CYCLE
+     - INGRESS_COVER_TIME
+   * - ``isofront-mf_cover``
+     - The same at the matched filter output
+     - Cover, reached in cycle MF_COVER_CYCLE
+     - MF_COVER_TIME
+
+The matched filter run applies ``peepopt`` after ``prep``, which turns the
+coefficient fetch and the other indexed part-selects into narrow
+multiplexers. Without it, runs with yices and with bitwuzla took 30 s or
+more per solver step of the base case and were stopped after four to six
+minutes. Its induction does not close over one cycle
+(``pzl_formal_iso_mf_row_state`` is reported ``UNKNOWN``), so it runs over
+two.
+
+The table below holds deliberate test bugs. Each was applied to a copy of
+the RTL under ``build/fault`` that is never committed, and the harness was
+run as a bounded check from reset without the invariants (``SPEC_ONLY``)
+with smtbmc and bitwuzla. The first failing property and its solver step
+(two steps per clock cycle) are listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Property
+     - Deliberate test bug
+     - Result
+   * - ``pzl_formal_iso_ing_report``
+     - Count array read with the slot of the previous cycle
+       (``ing_slot_s1``) instead of ``ing_slot_s0``
+     - FAIL at solver step 23
+   * - ``pzl_formal_iso_ing_report``
+     - ``ing_started_s1`` read from the bit of the even carrier of each
+       pair, so two carriers share the valid bit of their count
+     - FAIL at solver step 25
+FAULT_ROWS
+
+The two-copy properties have no concurrent form, because a simulation
+holds one copy. ``tb-isolation`` checks isolation at the top by comparing
+carrier 3's beats between two runs that differ in the other carriers. The
+harnesses add no single-copy property, only invariants.
+
 Running
 ~~~~~~~
 
@@ -2273,10 +2477,14 @@ forms and the tests named:
   is open with the other egress properties, and that ``pzl_ctx_stats``
   counts every drop report is checked only in simulation
   (``tb-backpressure``).
-* Isolation is proved for ``pzl_ctx`` only, and for its beats to 8 cycles.
-  No two-copy harness of a unit in front of it exists, and the whole chain
-  was not attempted, so their isolation rests on ``tb-isolation`` and the
-  unit tests.
+* Isolation is proved for ``pzl_ctx``, for its beats to 8 cycles, and
+  without a bound for ``pzl_ingress`` and ``pzl_mf`` with their arithmetic
+  cut (`Isolation of the ingress and matched filter`_). The alignment of
+  the slot counter, a resync and the alignment hold after any carrier's
+  direct apply act on every carrier and are held equal in those proofs. No
+  two-copy harness of the units between the matched filter and
+  ``pzl_ctx`` exists, and the whole chain was not attempted, so their
+  isolation rests on ``tb-isolation`` and the unit tests.
 * The detector (``pzl_ted``) has no read-modify-write or spacing proof
   (its unit checker's spacing assertions in simulation). The ``2N``
   spacing of its output is assumed at the input of the carrier loop proof.

@@ -10,8 +10,8 @@ cover: mode cover
 multiclock on
 ingress: depth 12
 ingress_cover: depth 40
-mf: depth 12
-mf_cover: depth 60
+mf: depth 4
+mf_cover: depth 40
 timeout 420
 
 [engines]
@@ -28,6 +28,8 @@ ingress: prep -top pzl_formal_iso_ingress
 ingress_cover: prep -top pzl_formal_iso_ingress
 mf: prep -top pzl_formal_iso_mf
 mf_cover: prep -top pzl_formal_iso_mf
+mf: peepopt
+mf_cover: peepopt
 ingress: cutpoint w:*.u_ingress.ing_product_i_s2 w:*.u_ingress.ing_product_q_s2 w:*.u_ingress.ing_new_gain_s7
 ingress_cover: cutpoint w:*.u_ingress.ing_product_i_s2 w:*.u_ingress.ing_product_q_s2 w:*.u_ingress.ing_new_gain_s7
 mf: cutpoint w:*.u_mf.u_rail_i.mf_filtered_q w:*.u_mf.u_rail_q.mf_filtered_q
