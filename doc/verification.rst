@@ -2123,6 +2123,11 @@ and a direct apply of any carrier holds the alignment for three cycles
    * - Samples and ``tuser`` of every other slot once aligned, the other
        carriers' configuration words, direct applies and marks
      - Free
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
    * - Matched filter input
      - Between the copies
    * - Token of A (``ing_valid`` with ``ing_slot`` = A, and its first flag,
@@ -2144,8 +2149,8 @@ The arithmetic is cut with ``cutpoint`` in both copies. A cut value is free
 in every solver step, and the harness assumes the two copies' values equal
 only when the block's inputs were equal. Both ingress blocks are
 combinational, so their inputs are compared in the same cycle. The filter
-rails are pipelined, so the harness keeps per-copy delay lines of the
-comparison of the rail's window register and of the coefficient word and
+rails are pipelined, so the harness delays the comparison of the two
+copies' window registers and coefficient words by the rail's latency and
 applies the assumption only when both copies have a token at the output
 stage. The window holds the history word, already masked by the first flag,
 and the new sample, so it is the whole of the rail's data input.
@@ -2156,7 +2161,7 @@ and the new sample, so it is the whole of the rail's data input.
 
    * - Cut value
      - Block
-     - Equal when equal
+     - Assumed equal when these were equal
    * - ``ing_product_i_s2``, ``ing_product_q_s2``
      - Gain multiply with the rounding term
      - ``ing_i_s2`` (or ``ing_q_s2``) and ``ing_gain_s2``, same cycle
@@ -2219,10 +2224,11 @@ proves for anything the ingress emits, so the proof covers every token
 the ingress can produce for them. The configuration, direct applies and
 global registers come from ``pzl_ctx``, and ``pzl_formal_iso_config``
 compares A's shadow fields, A's direct apply and the global registers in
-two copies of it, as a bounded proof (`FIFO and beats`_). A cut block is a pure function of the inputs listed,
-so the real block meets every cut assumption and each proof holds with the
-real arithmetic. The marks that the ingress takes from ``pzl_interp`` are
-assumed equal for A and are covered by that unit's own proof.
+two copies of it, as a bounded proof (`FIFO and beats`_). The marks that
+the ingress takes from ``pzl_interp`` are held equal for A here, so they
+rely on the isolation of ``pzl_interp``. A cut block is a pure function of
+the inputs listed, so the real block meets every cut assumption and each
+proof holds with the real arithmetic.
 
 Each run was measured alone with ``make formal-isofront-<task>`` on the
 shared machine, whose load was high, so the times vary with it.
@@ -2238,7 +2244,7 @@ shared machine, whose load was high, so the times vary with it.
    * - ``isofront-ingress``
      - ``iso_ing_token``, ``iso_ing_report``, ``iso_ing_global`` and the
        invariants
-     - Unbounded, k-induction over 6 cycles, smtbmc bitwuzla
+     - Unbounded, k-induction over 3 cycles, smtbmc bitwuzla
      - INGRESS_TIME
    * - ``isofront-mf``
      - ``iso_mf_token``, ``iso_mf_report`` and the invariants
@@ -2258,9 +2264,10 @@ The matched filter run applies ``peepopt`` after ``prep``, which turns the
 coefficient fetch and the other indexed part-selects into narrow
 multiplexers. Without it, runs with yices and with bitwuzla took 30 s or
 more per solver step of the base case and were stopped after four to six
-minutes. Its induction does not close over one cycle
-(``pzl_formal_iso_mf_row_state`` is reported ``UNKNOWN``), so it runs over
-two.
+minutes. The matched filter induction does not close over one cycle
+(``pzl_formal_iso_mf_row_state`` is reported ``UNKNOWN``) and the ingress
+induction does not close over two (``pzl_formal_iso_ing_s1_state``), so
+they run over two and three cycles.
 
 The table below holds deliberate test bugs. Each was applied to a copy of
 the RTL under ``build/fault`` that is never committed, and the harness was
@@ -2283,7 +2290,19 @@ with smtbmc and bitwuzla. The first failing property and its solver step
      - ``ing_started_s1`` read from the bit of the even carrier of each
        pair, so two carriers share the valid bit of their count
      - FAIL at solver step 25
-FAULT_ROWS
+   * - ``pzl_formal_iso_mf_token``
+     - Coefficient fetch with the set of stage s1 (``mf_set_s1``) instead
+       of ``mf_set_s2``, so a token takes the set of the token behind it
+     - FAIL at solver step 25
+   * - ``pzl_formal_iso_mf_token``
+     - First flag of the I rail taken from the previous token
+       (``mf_first_q[1]``) instead of ``ing_first``
+     - FAIL at solver step 25
+   * - Same-row assertion of ``fakeregfile_32x46``
+     - History read with the slot of the previous token (``mf_slot_s1``)
+       instead of ``ing_slot``. The tile model's assertion fails before
+       the isolation properties, which were not run further
+     - FAIL at solver step 7
 
 The two-copy properties have no concurrent form, because a simulation
 holds one copy. ``tb-isolation`` checks isolation at the top by comparing

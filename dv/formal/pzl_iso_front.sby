@@ -8,15 +8,17 @@ mf_cover cover
 prove: mode prove
 cover: mode cover
 multiclock on
-ingress: depth 12
+ingress: depth 6
 ingress_cover: depth 40
 mf: depth 4
 mf_cover: depth 40
+mf_cover: skip 26
 timeout 420
 
 [engines]
 prove: smtbmc bitwuzla
-cover: smtbmc yices
+ingress_cover: smtbmc yices
+mf_cover: smtbmc bitwuzla
 
 [script]
 read_verilog -formal pzl_formal_clock.v
