@@ -2230,12 +2230,15 @@ rely on the isolation of ``pzl_interp``. A cut block is a pure function of
 the inputs listed, so the real block meets every cut assumption and each
 proof holds with the real arithmetic.
 
-Each run was measured alone with ``make formal-isofront-<task>`` on the
-shared machine, whose load was high, so the times vary with it.
+Each run was measured with ``make formal-isofront-<task>`` on the shared
+machine while its load average was about 24 on 8 cores, with one other run
+of these in parallel. The wall-clock time is given with the processor time
+of the solver and Yosys processes in parentheses, which is closer to what
+an unloaded machine takes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 36 20 20
+   :widths: 24 36 22 18
 
    * - Run
      - Properties
@@ -2245,20 +2248,28 @@ shared machine, whose load was high, so the times vary with it.
      - ``iso_ing_token``, ``iso_ing_report``, ``iso_ing_global`` and the
        invariants
      - Unbounded, k-induction over 3 cycles, smtbmc bitwuzla
-     - INGRESS_TIME
+     - 73 s (35 s)
    * - ``isofront-mf``
      - ``iso_mf_token``, ``iso_mf_report`` and the invariants
      - Unbounded, k-induction over 2 cycles, smtbmc bitwuzla
-     - MF_TIME
+     - 354 s (99 s)
    * - ``isofront-ingress_cover``
      - A token of A that is not its first, after the copies' outputs
        differed on another carrier
-     - Cover, reached in cycle INGRESS_COVER_CYCLE
-     - INGRESS_COVER_TIME
-   * - ``isofront-mf_cover``
-     - The same at the matched filter output
-     - Cover, reached in cycle MF_COVER_CYCLE
-     - MF_COVER_TIME
+     - Cover, reached at solver step 27, smtbmc yices
+     - 68 s (21 s)
+
+The matched filter proof passed in 206 s, 308 s and 354 s of wall-clock
+time in three runs on this machine, and a fourth run, with two other runs
+of this group in parallel, reached the time-out of 420 s. It is the run of
+this group most likely to time out on a loaded machine. Its cover task
+(``mf_cover``, the same cover at the matched filter output) is not part of
+``make formal``, because it reached no result: bitwuzla, checking from
+solver step 26, ran into the time-out of 420 s, and yices, checking from
+step 26 and from step 28, was stopped after about three minutes each. That
+the constraints let A's tokens reach the output while the other carriers
+differ is shown instead by the deliberate test bugs below, which make
+``pzl_formal_iso_mf_token`` fail on such a token.
 
 The matched filter run applies ``peepopt`` after ``prep``, which turns the
 coefficient fetch and the other indexed part-selects into narrow
@@ -2290,6 +2301,10 @@ with smtbmc and bitwuzla. The first failing property and its solver step
      - ``ing_started_s1`` read from the bit of the even carrier of each
        pair, so two carriers share the valid bit of their count
      - FAIL at solver step 25
+   * - ``pzl_formal_iso_ing_report``
+     - Gain write-back of stage s7 addressed with the slot of stage s6, so
+       a token's gain lands in the row of the token behind it
+     - FAIL at solver step 19
    * - ``pzl_formal_iso_mf_token``
      - Coefficient fetch with the set of stage s1 (``mf_set_s1``) instead
        of ``mf_set_s2``, so a token takes the set of the token behind it

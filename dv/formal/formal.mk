@@ -12,7 +12,7 @@ FORMAL_OPEN_RUNS := egress-fifo egress-no_drop egress-content egress-fifo_cover
 FORMAL_RUNS := cone $(addprefix commit-,$(FORMAL_COMMIT_TASKS)) \
                $(addprefix spacing-,$(FORMAL_SPACING_TASKS)) $(addprefix rmw-,$(FORMAL_RMW_TASKS)) \
                $(addprefix ctx-,$(FORMAL_CTX_TASKS)) $(addprefix iso-,$(FORMAL_ISO_TASKS))
-FORMAL_ISO_FRONT_TASKS := ingress mf ingress_cover mf_cover
+FORMAL_ISO_FRONT_TASKS := ingress mf ingress_cover
 FORMAL_RUNS += $(addprefix isofront-,$(FORMAL_ISO_FRONT_TASKS))
 
 # inputs allowed in the cone of the output beats of pzl_ctx
