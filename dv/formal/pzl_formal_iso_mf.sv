@@ -271,7 +271,8 @@ module pzl_formal_iso_mf (
     for (genvar j = 0; j < HISTORY; j++) begin : g_input
       always @* begin
         if (checking && g_spacing[k].last_valid[j]) begin
-          pzl_formal_iso_mf_input_state: assert (g_spacing[k].last_slot[SLOT_W*j+:SLOT_W] == g_copy[k].u_mf.mf_slot_q[SLOT_W*j+:SLOT_W]);
+          pzl_formal_iso_mf_input_state: assert (g_spacing[k].last_slot[SLOT_W*j+:SLOT_W]
+                                                 == g_copy[k].u_mf.mf_slot_q[SLOT_W*j+:SLOT_W]);
         end
       end
     end
