@@ -2259,10 +2259,10 @@ an unloaded machine takes.
      - Cover, reached at solver step 27, smtbmc yices
      - 68 s (21 s)
 
-The matched filter proof passed in 206 s, 308 s and 354 s of wall-clock
-time in three runs on this machine, and a fourth run, with two other runs
-of this group in parallel, reached the time-out of 420 s. It is the run of
-this group most likely to time out on a loaded machine. Its cover task
+In four runs on this machine, each next to one other run of this group,
+the matched filter proof passed in 206 s, 308 s and 354 s of wall-clock
+time and once reached the time-out of 420 s. It is the run of this group
+most likely to time out on a loaded machine. Its cover task
 (``mf_cover``, the same cover at the matched filter output) is not part of
 ``make formal``, because it reached no result: bitwuzla, checking from
 solver step 26, ran into the time-out of 420 s, and yices, checking from
@@ -2284,7 +2284,8 @@ The table below holds deliberate test bugs. Each was applied to a copy of
 the RTL under ``build/fault`` that is never committed, and the harness was
 run as a bounded check from reset without the invariants (``SPEC_ONLY``)
 with smtbmc and bitwuzla. The first failing property and its solver step
-(two steps per clock cycle) are listed.
+(two steps per clock cycle) are listed. Writing the trace of these runs
+takes minutes, so most were stopped once the failure was reported.
 
 .. list-table::
    :header-rows: 1
