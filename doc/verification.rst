@@ -2259,14 +2259,17 @@ an unloaded machine takes.
      - Cover, reached at solver step 27, smtbmc yices
      - 68 s (21 s)
 
-In four runs on this machine, each next to one other run of this group,
-the matched filter proof passed in 206 s, 308 s and 354 s of wall-clock
-time and once reached the time-out of 420 s. It is the run of this group
+In five runs on this machine, each next to one other run of this group,
+the matched filter proof passed in 206 s, 308 s, 354 s and 376 s of
+wall-clock time (93 s to 102 s of processor time) and once reached the
+time-out of 420 s. It is the run of this group
 most likely to time out on a loaded machine. Its cover task
 (``mf_cover``, the same cover at the matched filter output) is not part of
 ``make formal``, because it reached no result: bitwuzla, checking from
 solver step 26, ran into the time-out of 420 s, and yices, checking from
-step 26 and from step 28, was stopped after about three minutes each. That
+step 26 and from step 28, was stopped after about three minutes each. A
+second form of the cover, in which a token of another carrier follows A's
+token in one copy only, had reached solver step 23 at the time-out. That
 the constraints let A's tokens reach the output while the other carriers
 differ is shown instead by the deliberate test bugs below, which make
 ``pzl_formal_iso_mf_token`` fail on such a token.
