@@ -1,5 +1,6 @@
+`define PZL_ISO_SAME(path) (g_copy[0].u_itp.path == g_copy[1].u_itp.path)
+
 module pzl_formal_iso_interp (
-    input wire [  2:0] carrier_a_in,
     input wire [  2:0] carrier_b_in,
     input wire [  1:0] token_valid,
     input wire [  1:0] token_is_a,
@@ -41,16 +42,17 @@ module pzl_formal_iso_interp (
 
   always @(posedge clk) rst_n <= 1'b1;
 
-  // carriers chosen once
+  // Carrier A is fixed, which keeps the induction short. Carrier B is any other carrier, chosen
+  // once, so every distance between the two slots is covered.
+  localparam [SLOT_W-1:0] CARRIER_A = 3'd2;
+
   reg              started = 1'b0;
-  reg [SLOT_W-1:0] carrier_a_q;
   reg [SLOT_W-1:0] carrier_b_q;
-  wire [SLOT_W-1:0] carrier_a = started ? carrier_a_q : carrier_a_in;
+  wire [SLOT_W-1:0] carrier_a = CARRIER_A;
   wire [SLOT_W-1:0] carrier_b = started ? carrier_b_q : carrier_b_in;
 
   always @(posedge clk) begin
     started     <= 1'b1;
-    carrier_a_q <= carrier_a;
     carrier_b_q <= carrier_b;
   end
 
@@ -272,17 +274,15 @@ module pzl_formal_iso_interp (
     wire [PZL_DATA_W-1:0] rail_q_s10 = u_itp.interp_q_s10;
   end
 
-  // carrier A's inputs are equal in both copies
+  // carrier A's inputs are equal in both copies, in reset too
   always @* begin
-    if (checking) begin
-      assume (a_pre[0] == a_pre[1]);
-      if (a_token[0]) assume (a_token_word[0] == a_token_word[1]);
-      assume (a_shadow[0] == a_shadow[1]);
-      assume (a_mark[0] == a_mark[1]);
-      assume (a_apply[0] == a_apply[1]);
-      assume (a_corr[0] == a_corr[1]);
-      if (a_corr[0]) assume (a_corr_word[0] == a_corr_word[1]);
-    end
+    assume (a_pre[0] == a_pre[1]);
+    if (a_token[0]) assume (a_token_word[0] == a_token_word[1]);
+    assume (a_shadow[0] == a_shadow[1]);
+    assume (a_mark[0] == a_mark[1]);
+    assume (a_apply[0] == a_apply[1]);
+    assume (a_corr[0] == a_corr[1]);
+    if (a_corr[0]) assume (a_corr_word[0] == a_corr_word[1]);
   end
 
   // The shadow lock keeps carrier A's shadows still while its commit is pending, which covers
@@ -329,6 +329,16 @@ module pzl_formal_iso_interp (
     if (rail_q_same[LAST]) assume (g_copy[0].rail_q_s10 == g_copy[1].rail_q_s10);
   end
 
+  // NCO arithmetic cut in both copies, equal outputs for equal inputs in the same cycle
+  always @* begin
+    if (`PZL_ISO_SAME(time_s1)) assume (`PZL_ISO_SAME(mu_round_s1));
+    if (`PZL_ISO_SAME(step_s2[PZL_ITP_HALF_W-1:0]) && `PZL_ISO_SAME(corr_s2[PZL_ITP_HALF_W-1:0]))
+      assume (`PZL_ISO_SAME(sum_low_s2));
+    if (`PZL_ISO_SAME(sum_low_s3) && `PZL_ISO_SAME(step_high_s3) && `PZL_ISO_SAME(corr_s3[PZL_STEP_W-1:PZL_ITP_HALF_W]))
+      assume (`PZL_ISO_SAME(width_s3));
+    if (`PZL_ISO_SAME(time_s4) && `PZL_ISO_SAME(width_s4)) assume (`PZL_ISO_SAME(time_next_s4));
+  end
+
   // isolation of carrier A's outputs
   wire token_same = g_copy[0].out_a == g_copy[1].out_a
                     && (!g_copy[0].out_a || g_copy[0].out_word == g_copy[1].out_word);
@@ -345,7 +355,7 @@ module pzl_formal_iso_interp (
                  && (!g_copy[0].in_s1 || (g_copy[0].word_s1 == g_copy[1].word_s1
                                           && g_copy[0].queue_s1 == g_copy[1].queue_s1))
                  && g_copy[0].strobe_a_s1 == g_copy[1].strobe_a_s1
-                 && (!g_copy[0].strobe_a_s1 || g_copy[0].sample_a_s1 == g_copy[1].sample_a_s1);
+                 && (!g_copy[0].strobe_a_s1 || (g_copy[0].in_s1 && g_copy[0].sample_a_s1 == g_copy[1].sample_a_s1));
   wire s2_same = g_copy[0].in_s2 == g_copy[1].in_s2
                  && (!g_copy[0].in_s2 || g_copy[0].word_s2 == g_copy[1].word_s2);
   wire s3_same = g_copy[0].in_s3 == g_copy[1].in_s3
@@ -372,17 +382,20 @@ module pzl_formal_iso_interp (
   wire push_same = g_copy[0].push_a == g_copy[1].push_a
                    && (!g_copy[0].push_a || g_copy[0].push_word == g_copy[1].push_word);
 
+  // checked in the reset cycle too, so that an induction never starts inside a reset
+  wire reset_quiet = rst_n || !(g_copy[0].mf_pre_valid || g_copy[0].mf_valid
+                                || g_copy[1].mf_pre_valid || g_copy[1].mf_valid);
+
   always @* begin
-    if (checking) begin
-      pzl_formal_isoitp_token: assert (token_same);
-      pzl_formal_isoitp_pre: assert (pre_same);
-      pzl_formal_isoitp_mark: assert (mark_same);
+    pzl_formal_isoitp_token: assert (token_same);
+    pzl_formal_isoitp_pre: assert (pre_same);
+    pzl_formal_isoitp_mark: assert (mark_same);
 `ifndef SPEC_ONLY
-      pzl_formal_isoitp_stage_state: assert (input_same && s0_same && s1_same && s2_same && s3_same && s4_same);
-      pzl_formal_isoitp_strobe_state: assert (strobe_same == '1);
-      pzl_formal_isoitp_row_state: assert (rows_same && push_same);
+    pzl_formal_isoitp_reset_state: assert (reset_quiet);
+    pzl_formal_isoitp_stage_state: assert (input_same && s0_same && s1_same && s2_same && s3_same && s4_same);
+    pzl_formal_isoitp_strobe_state: assert (strobe_same == '1);
+    pzl_formal_isoitp_row_state: assert (rows_same && push_same);
 `endif
-    end
   end
 
 `ifdef COVER
@@ -398,3 +411,5 @@ module pzl_formal_iso_interp (
 `endif
 
 endmodule
+
+`undef PZL_ISO_SAME

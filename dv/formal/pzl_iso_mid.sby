@@ -8,9 +8,9 @@ ted_cover cover
 prove: mode prove
 cover: mode cover
 multiclock on
-interp: depth 4
+interp: depth 2
 interp_cover: depth 40
-ted: depth 4
+ted: depth 2
 ted_cover: depth 80
 timeout 420
 
@@ -28,8 +28,8 @@ interp: prep -top pzl_formal_iso_interp
 interp_cover: prep -top pzl_formal_iso_interp
 ted: prep -top pzl_formal_iso_ted
 ted_cover: prep -top pzl_formal_iso_ted
-interp: cutpoint w:*.u_itp.interp_i_s10 w:*.u_itp.interp_q_s10
-interp_cover: cutpoint w:*.u_itp.interp_i_s10 w:*.u_itp.interp_q_s10
+interp: cutpoint w:*.u_itp.interp_i_s10 w:*.u_itp.interp_q_s10 w:*.u_itp.mu_round_s1 w:*.u_itp.sum_low_s2 w:*.u_itp.width_s3 w:*.u_itp.time_next_s4
+interp_cover: cutpoint w:*.u_itp.interp_i_s10 w:*.u_itp.interp_q_s10 w:*.u_itp.mu_round_s1 w:*.u_itp.sum_low_s2 w:*.u_itp.width_s3 w:*.u_itp.time_next_s4
 ted: cutpoint w:*.u_ted.cordic_i_s20 w:*.u_ted.cordic_q_s20 w:*.u_ted.recip_i_s20 w:*.u_ted.recip_q_s20 w:*.u_ted.u_s25 w:*.u_ted.u_lock.word_write_s7 w:*.u_ted.u_lock.hop_q_s10 w:*.u_ted.u_lock.rise_s10 w:*.u_ted.u_lock.fall_s10 w:*.u_ted.u_loop.corr_s29 w:*.u_ted.u_loop.integ_next_s30
 ted_cover: cutpoint w:*.u_ted.cordic_i_s20 w:*.u_ted.cordic_q_s20 w:*.u_ted.recip_i_s20 w:*.u_ted.recip_q_s20 w:*.u_ted.u_s25 w:*.u_ted.u_lock.word_write_s7 w:*.u_ted.u_lock.hop_q_s10 w:*.u_ted.u_lock.rise_s10 w:*.u_ted.u_lock.fall_s10 w:*.u_ted.u_loop.corr_s29 w:*.u_ted.u_loop.integ_next_s30
 peepopt
