@@ -405,7 +405,7 @@ module pzl_formal_iso_interp (
   always @* begin
     if (checking) begin
       pzl_formal_cover_isoitp_token: cover (g_copy[0].out_a && g_copy[0].itp_ontime && b_differs);
-      pzl_formal_cover_isoitp_owed: cover (g_copy[0].a_owed != g_copy[1].a_owed && g_copy[0].in_s0);
+      pzl_formal_cover_isoitp_owed: cover (a_owed[0] != a_owed[1] && a_token[0]);
     end
   end
 `endif
