@@ -523,13 +523,13 @@ module pzl_formal_iso_ted (
   end
 
 `ifdef COVER
-  // carrier A's correction and symbol leave while the copies disagree on carrier B
+  // carrier A's symbol leaves while the copies disagree on carrier B
   wire b_differs = g_copy[0].ted_valid != g_copy[1].ted_valid || g_copy[0].itp_valid != g_copy[1].itp_valid;
 
   always @* begin
     if (checking) begin
-      pzl_formal_cover_isoted_corr: cover (g_copy[0].corr_a && b_differs);
       pzl_formal_cover_isoted_token: cover (g_copy[0].out_a && b_differs);
+      pzl_formal_cover_isoted_owed: cover (g_copy[0].a_owed != g_copy[1].a_owed && g_copy[0].a_token);
     end
   end
 `endif

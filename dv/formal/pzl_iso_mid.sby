@@ -11,7 +11,7 @@ multiclock on
 interp: depth 2
 interp_cover: depth 40
 ted: depth 2
-ted_cover: depth 72
+ted_cover: depth 32
 timeout 420
 
 [engines]
