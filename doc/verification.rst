@@ -1459,10 +1459,11 @@ the output queue, with invariants for an unbounded proof. That induction
 does not close within the time-out, so full FIFOs, drops and the sequence
 wrap are still not proved (`Output FIFO`_).
 
-A proof of isolation through the chain was not attempted, neither on the
-whole chain nor as a two-copy proof per unit in front of ``pzl_ctx``. The
-isolation of the units in front of ``pzl_ctx`` rests on simulation
-(``tb-isolation`` and the unit tests), not on a proof.
+A proof of isolation through the chain was not attempted on the whole
+chain. Of the units in front of ``pzl_ctx``, ``pzl_interp`` and ``pzl_ted``
+have two-copy proofs (`Interpolator and detector isolation`_). The
+isolation of the others rests on simulation (``tb-isolation`` and the unit
+tests), not on a proof.
 
 .. list-table::
    :header-rows: 1
@@ -1488,6 +1489,10 @@ isolation of the units in front of ``pzl_ctx`` rests on simulation
      - One ``pzl_ctx`` with the model of the FIFO and beat properties
    * - ``dv/formal/pzl_formal_iso.sv``
      - Two copies of ``pzl_ctx`` that share one carrier's stimulus
+   * - ``dv/formal/pzl_formal_iso_interp.sv``, ``pzl_formal_iso_ted.sv``
+     - Two copies of ``pzl_interp`` or ``pzl_ted`` that share carrier A's
+       stimulus, with the equality tracking of the cut blocks and the
+       relational invariants
    * - ``dv/formal/pzl_formal_apb.sv``
      - APB requester, a setup phase followed by an access phase that waits
        for ``pready``
@@ -1496,7 +1501,7 @@ isolation of the units in front of ``pzl_ctx`` rests on simulation
        -formal`` because it uses ``$global_clock``
    * - ``dv/formal/pzl_ctx_commit.sby``, ``pzl_spacing.sby``,
        ``pzl_unit_spacing.sby``, ``pzl_ctx_egress.sby``,
-       ``pzl_ctx_seq.sby``, ``pzl_ctx_iso.sby``
+       ``pzl_ctx_seq.sby``, ``pzl_ctx_iso.sby``, ``pzl_iso_mid.sby``
      - Tasks, depths, engines and cut points
    * - ``dv/formal/formal.mk``, ``pzl_formal_report.sh``
      - ``make formal`` and its summary
@@ -2086,6 +2091,258 @@ counts only the cover properties (named ``pzl_formal_cover_*``) of the cover
 runs. The same-row assertion of the tile models is checked in every bounded
 run.
 
+Interpolator and detector isolation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two harnesses prove carrier isolation of ``pzl_interp`` and ``pzl_ted`` on
+the small build. Each holds two copies of the unit that run side by side
+from one reset. Carrier A is carrier 2, and carrier B is any other carrier,
+chosen in the first cycle and held. Carrier A's stimulus is the same in both
+copies, everything of carrier B is free and independent in each copy, and
+tokens of the other six carriers never arrive. The properties state that
+carrier A's outputs are the same in both copies in every cycle.
+
+Both units handle every carrier with the same logic, indexed by its slot.
+The only exception is the slot position of ``pzl_cfg_load``, which starts at
+0 after reset. Since B ranges over every other carrier, every distance
+between the two slots is covered. A is fixed to keep the runs short. With A
+free as well, the interpolator's induction had not finished after 220 s,
+against about two minutes with A fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Constraint
+   * - Tokens (``mf_*`` of ``pzl_interp``, ``itp_*`` of ``pzl_ted``) and
+       their announcement one cycle ahead
+     - Carrier A or B. A token of A arrives in the same cycle in both copies
+       with the same flags, count and samples. Tokens of B are free in each
+       copy. Two tokens of one carrier are at least ``N`` cycles apart,
+       which ``pzl_formal_mf_token_spacing`` and
+       ``pzl_formal_itp_token_spacing`` prove at the unit in front
+   * - Shadow fields and ``ctx_direct_apply``
+     - Carrier A's equal in both copies, every other carrier's free in each
+       copy. Carrier A's shadows do not change after a cycle in which either
+       copy owes carrier A's active row (below)
+   * - ``ctx_mark_pending`` (``pzl_interp``)
+     - Carrier A's bit equal in both copies, the others free
+   * - ``ted_corr_*`` (``pzl_interp``)
+     - A correction of A arrives in the same cycle in both copies with the
+       same value and target. Corrections of every other carrier are free
+   * - ``ctx_tlock``, ``ctx_rho_min`` (``pzl_ted``)
+     - Global registers, one value for both copies
+   * - Storage without reset
+     - Carrier A's rows of the context, active, queue, mid, previous, lock
+       and integrator arrays start equal in both copies, as one chip starts
+       from one power-up state
+
+After a direct apply the two copies may load carrier A's active row in
+different cycles, because the slot position of ``pzl_cfg_load`` follows
+B's tokens. The real shadows are locked while the commit is pending, from
+the commit write to ``2N`` cycles after the apply
+(``pzl_formal_shadow_lock``, ``pzl_formal_pending``), and the harness
+assumes them still while either copy owes the load. This covers the real
+interface only if the load is done within the ``2N`` cycles, which
+``owed_within_window`` of ``pzl_interp_checker`` and
+``owed_load_before_pending_falls`` of ``pzl_ted_owed_checker`` assert in
+every simulation. It is not proved.
+
+The arithmetic blocks are cut with ``cutpoint`` in both copies, so each cut
+value is free in every cycle. The harness tracks, per block and stage, one
+bit that is set when both copies passed the block a token with equal inputs.
+When that bit reaches the block's output stage, the harness assumes the two
+copies' outputs equal. A cut block is a pipeline that moves one stage per
+cycle, or for the NCO adders a combinational block, so its output is a
+function of those inputs, and the assumption allows every behaviour of the
+real block. It never depends on whose token it is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Unit
+     - Cut values and the inputs they are equal for
+     - Kept
+   * - ``pzl_interp``
+     - ``interp_i_s10`` and ``interp_q_s10`` of the two Farrow rails, for
+       the four samples of s1 and ``mu_s2`` one cycle later. The NCO adders
+       ``mu_round_s1``, ``sum_low_s2``, ``width_s3`` and ``time_next_s4``,
+       for their operands in the same cycle
+     - The NCO registers and strobe decision, the context and active
+       arrays, ``pzl_cfg_load``, the correction queue with its pointers,
+       bypass and entries, the mark flags, ``strobe_pipe`` and
+       ``token_pipe``, the read ahead
+   * - ``pzl_ted``
+     - ``cordic_i_s20``, ``cordic_q_s20`` (CORDIC, 19 stages), the
+       ``recip_*_s20`` outputs of ``pzl_ted_norm_recip`` (19 stages),
+       ``u_s25`` of the detector products (from s21), the lock word
+       ``word_write_s7`` (from s1 and the read word of s4) and ``hop_q_s10``,
+       ``rise_s10``, ``fall_s10`` of ``pzl_ted_lock``, ``corr_s29`` and
+       ``integ_next_s30`` of ``pzl_ted_loop`` (from s24, ``u_s25`` and the
+       integrator read of s28)
+     - The entry latch and the mid store, the active array and
+       ``pzl_cfg_load``, the restart flags, the mu = 1 delay line, the
+       normalizer side data and its source flags, the stored normalized
+       sample and its known flags, the lock and integrator arrays, the lock
+       bits, the hop delay, the loop configuration stages and every valid
+       and slot stage
+
+The properties compare carrier A's outputs in every cycle. A token of A is
+one whose valid is high with slot A, and "equal" means that both copies show
+such a token or neither does, and that its fields are equal when they do.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``pzl_formal_isoitp_token``
+     - Carrier A's interpolant (``itp_valid``, ``itp_slot``, ``itp_first``,
+       ``itp_apply``, ``itp_ontime``, ``itp_scnt``, ``itp_i``, ``itp_q``) is
+       equal in both copies
+   * - ``pzl_formal_isoitp_pre``
+     - The announcement ``itp_pre_valid`` with ``itp_pre_slot`` = A is equal
+       in both copies
+   * - ``pzl_formal_isoitp_mark``
+     - The mark of A (``itp_mark_valid``, ``itp_mark_slot``,
+       ``itp_mark_target``) and its apply report (``itp_applied_*``) are
+       equal in both copies
+   * - ``pzl_formal_isoted_token``
+     - Carrier A's symbol (``ted_valid``, ``ted_slot``, ``ted_first``,
+       ``ted_apply``, ``ted_tlock``, ``ted_i``, ``ted_q``) is equal in both
+       copies
+   * - ``pzl_formal_isoted_pre``
+     - The announcement ``ted_pre_valid`` with ``ted_pre_slot`` = A is equal
+       in both copies
+   * - ``pzl_formal_isoted_corr``
+     - Carrier A's step correction (``ted_corr_valid``, ``ted_corr_slot``,
+       ``ted_corr_value``, ``ted_corr_target``) is equal in both copies
+   * - ``pzl_formal_isoted_report``
+     - The apply report of A (``ted_applied_*``) and ``ted_lock[A]`` are
+       equal in both copies
+
+The strengthening invariants are relational. When one copy holds a token of
+A in a stage, the other copy holds a token of A in the same stage with equal
+registers, and the equality bit of every cut block the token has passed is
+set (``pzl_formal_isoitp_stage_state``, ``pzl_formal_isoitp_strobe_state``,
+``pzl_formal_isoted_entry_state``, ``pzl_formal_isoted_norm_state``,
+``pzl_formal_isoted_lock_state``, ``pzl_formal_isoted_loop_state``). In the
+detector this includes which normalizer carries the token and the hop flag
+on its delay line. Carrier A's array rows, queue pointers and entries, the
+correction in the queue's input register, the mark, restart, known and lock
+bits are equal in both copies (``pzl_formal_isoitp_row_state``,
+``pzl_formal_isoted_row_state``). A's active row counts as its shadows
+while a copy owes the load, so a copy that has loaded and one that has not
+still compare equal.
+
+The unit proofs compose along the chain. Carrier A's equal output tokens of
+one unit are A's equal input tokens of the next, and the free tokens of B at
+every unit input cover anything B's upstream can produce. The interpolator
+and the detector also form a loop through the step corrections. Each proof
+holds for any input sequence that meets its constraints, and the tokens of
+``pzl_interp`` and the corrections of ``pzl_ted`` come from registers, so
+on this loop a unit's outputs in a cycle depend only on its inputs in
+earlier cycles. Take the first cycle in which carrier A's tokens,
+announcements or corrections differ between two runs of the chain. Up to
+that cycle the inputs of both units meet the constraints above, and the unit
+proofs then make the outputs of that cycle equal as well, so no such cycle
+exists. The cut blocks are pure functions of their inputs in the real
+design, so the abstraction adds behaviours and removes none.
+
+The two-copy properties have no single-copy concurrent form. Isolation at
+the top is checked in simulation by ``tb-isolation``. The harnesses add no
+single-copy property.
+
+Both runs close by k-induction over one clock cycle. The times are
+wall-clock seconds of one ``make formal-isomid-<task>`` with a second run in
+parallel on the shared machine under a load of about 25.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 18 12 14
+
+   * - Run
+     - Properties
+     - Proof
+     - Engine
+     - Time
+   * - ``isomid-interp``
+     - ``isoitp_token``, ``isoitp_pre``, ``isoitp_mark`` and the four
+       invariants
+     - Unbounded, k-induction over 1 cycle
+     - smtbmc yices
+     - 98 s
+   * - ``isomid-ted``
+     - ``isoted_token``, ``isoted_pre``, ``isoted_corr``,
+       ``isoted_report`` and the six invariants
+     - Unbounded, k-induction over 1 cycle
+     - smtbmc yices
+     - 299 s
+   * - ``isomid-interp_cover``
+     - ``pzl_formal_cover_isoitp_token``: an on-time interpolant of A while
+       the copies differ in B. ``pzl_formal_cover_isoitp_owed``: a token of
+       A at the input while one copy still owes A's active row and the other
+       does not
+     - Cover, 20 cycles
+     - smtbmc yices
+     - 178 s
+   * - ``isomid-ted_cover``
+     - ``pzl_formal_cover_isoted_token``: a symbol of A while the copies
+       differ in B. ``pzl_formal_cover_isoted_owed``: a token of A at the
+       input while one copy still owes A's active row and the other does
+       not
+     - Cover, 16 cycles
+     - smtbmc yices
+     - 153 s
+
+A cover of carrier A's correction at the loop filter output, which needs
+about 34 cycles, is left out. A run to 36 cycles reached the symbol cover at
+cycle 15 and had checked up to cycle 23 when it ran out of its time-out.
+
+The invariants ``*_reset_state`` state that no token is announced or
+present while reset is asserted. They are checked from the reset cycle on,
+like all the others, so that an induction cannot start from a state inside a
+reset, where the equalities of the harness do not hold.
+
+Each harness was shown to fail on deliberate test bugs, applied one at a
+time to a copy of the RTL under ``build/fault`` that is never committed. Each
+run is a bounded check from reset without the invariants (``SPEC_ONLY``),
+with smtbmc and yices, to 18 cycles for the interpolator and 20 cycles for
+the detector, and the table gives the first failing solver step (two steps
+per cycle).
+
+.. list-table:: Deliberate test bugs
+   :header-rows: 1
+   :widths: 26 54 20
+
+   * - Property
+     - Test bug
+     - Result
+   * - ``pzl_formal_isoitp_mark``
+     - The context read of ``pzl_interp`` takes the slot of the token at s0
+       (``mf_slot``) instead of the announced one, so a token reads the
+       previous token's context
+     - FAIL at solver step 5
+   * - ``pzl_formal_isoitp_mark``
+     - The mark flag is the OR of all carriers' flags
+       (``~(|nco_marked)``), a flag shared between carriers
+     - FAIL at solver step 7
+   * - ``pzl_formal_isoitp_mark``
+     - The bypass of an empty correction queue ignores the slot, so a
+       correction of another carrier is forwarded to the token
+     - FAIL at solver step 21
+   * - ``pzl_formal_isoted_token``, ``pzl_formal_isoted_report``
+     - The lock state of ``pzl_ted_lock`` is read with the slot of the
+       token at s11 (``ted_lock[slot_s11]``) instead of s10
+     - FAIL at solver step 31
+   * - ``pzl_formal_isoted_token``
+     - The restart flag of ``pzl_ted_entry`` is the OR of all carriers'
+       flags (``|restart``), a flag shared between carriers
+     - FAIL at solver step 31
+
 Running
 ~~~~~~~
 
@@ -2273,10 +2530,14 @@ forms and the tests named:
   is open with the other egress properties, and that ``pzl_ctx_stats``
   counts every drop report is checked only in simulation
   (``tb-backpressure``).
-* Isolation is proved for ``pzl_ctx`` only, and for its beats to 8 cycles.
-  No two-copy harness of a unit in front of it exists, and the whole chain
-  was not attempted, so their isolation rests on ``tb-isolation`` and the
-  unit tests.
+* Isolation is proved for ``pzl_ctx``, for its beats to 8 cycles, and for
+  ``pzl_interp`` and ``pzl_ted`` without a bound but with carrier A fixed to
+  carrier 2. Those two proofs take the load of an owed active row within
+  ``2N`` cycles from the simulation checkers
+  (`Interpolator and detector isolation`_). No two-copy harness of the other
+  units in front of ``pzl_ctx`` exists, and the whole chain was not
+  attempted, so their isolation rests on ``tb-isolation`` and the unit
+  tests.
 * The detector (``pzl_ted``) has no read-modify-write or spacing proof
   (its unit checker's spacing assertions in simulation). The ``2N``
   spacing of its output is assumed at the input of the carrier loop proof.
