@@ -2254,11 +2254,13 @@ design, so the abstraction adds behaviours and removes none.
 
 The two-copy properties have no single-copy concurrent form. Isolation at
 the top is checked in simulation by ``tb-isolation``. The harnesses add no
-single-copy property.
+single-copy property of the units, since ``*_reset_state`` concerns only the
+harness's own input registers.
 
 Both runs close by k-induction over one clock cycle. The times are
-wall-clock seconds of one ``make formal-isomid-<task>`` with a second run in
-parallel on the shared machine under a load of about 25.
+wall-clock seconds of ``make formal-isomid-<task>`` with a second run in
+parallel on the shared machine under a load of 20 to 25, and where two are
+given, of two such runs.
 
 .. list-table::
    :header-rows: 1
@@ -2274,13 +2276,13 @@ parallel on the shared machine under a load of about 25.
        invariants
      - Unbounded, k-induction over 1 cycle
      - smtbmc yices
-     - 98 s
+     - 98 and 116 s
    * - ``isomid-ted``
      - ``isoted_token``, ``isoted_pre``, ``isoted_corr``,
        ``isoted_report`` and the six invariants
      - Unbounded, k-induction over 1 cycle
      - smtbmc yices
-     - 299 s
+     - 299 and 211 s
    * - ``isomid-interp_cover``
      - ``pzl_formal_cover_isoitp_token``: an on-time interpolant of A while
        the copies differ in B. ``pzl_formal_cover_isoitp_owed``: a token of
