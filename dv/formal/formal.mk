@@ -6,7 +6,7 @@ FORMAL_CTX_TASKS := fifo content drop_count fifo_cover
 FORMAL_ISO_TASKS := beats config cover
 FORMAL_COMMIT_TASKS := commit_drain_cover shadow commit commit_cover shadow_cover
 FORMAL_SPACING_TASKS := ingress mf ingress_cover mf_cover
-FORMAL_RMW_TASKS := interp cpr demap interp_cover cpr_cover demap_cover
+FORMAL_RMW_TASKS := interp cpr demap ted interp_cover cpr_cover demap_cover ted_cover
 # the egress induction does not close and its cover does not reach a full fifo in the time-out
 FORMAL_OPEN_RUNS := egress-fifo egress-no_drop egress-content egress-fifo_cover
 FORMAL_RUNS := cone $(addprefix commit-,$(FORMAL_COMMIT_TASKS)) \
