@@ -806,3 +806,209 @@ bind pzl_interp pzl_formal_itp_props #(
     .token             (itp_valid),
     .token_slot        (itp_slot)
 );
+
+module pzl_formal_ted_props #(
+    parameter NUM_CARRIERS = 32
+) (
+    input wire                            clk,
+    input wire                            rst_n,
+    input wire                            sample,
+    input wire [$clog2(NUM_CARRIERS)-1:0] sample_slot,
+    input wire                            sample_ontime,
+    input wire                            mid_read,
+    input wire [$clog2(NUM_CARRIERS)-1:0] mid_read_slot,
+    input wire                            mid_write,
+    input wire [$clog2(NUM_CARRIERS)-1:0] mid_write_slot,
+    input wire                            lock_read,
+    input wire [$clog2(NUM_CARRIERS)-1:0] lock_read_slot,
+    input wire                            lock_write,
+    input wire [$clog2(NUM_CARRIERS)-1:0] lock_write_slot,
+    input wire                            prev_read,
+    input wire [$clog2(NUM_CARRIERS)-1:0] prev_read_slot,
+    input wire                            prev_write,
+    input wire [$clog2(NUM_CARRIERS)-1:0] prev_write_slot,
+    input wire                            known_read,
+    input wire [$clog2(NUM_CARRIERS)-1:0] known_read_slot,
+    input wire [NUM_CARRIERS-1:0]         known_set,
+    input wire                            integ_read,
+    input wire [$clog2(NUM_CARRIERS)-1:0] integ_read_slot,
+    input wire                            integ_write,
+    input wire [$clog2(NUM_CARRIERS)-1:0] integ_write_slot,
+    input wire                            tlock_read,
+    input wire [$clog2(NUM_CARRIERS)-1:0] tlock_read_slot,
+    input wire [NUM_CARRIERS-1:0]         tlock_write,
+    input wire                            token,
+    input wire [$clog2(NUM_CARRIERS)-1:0] token_slot,
+    input wire                            corr,
+    input wire [$clog2(NUM_CARRIERS)-1:0] corr_slot
+);
+
+  localparam SLOT_W = $clog2(NUM_CARRIERS);
+
+  wire [NUM_CARRIERS-1:0] mid_clash;
+  wire [NUM_CARRIERS-1:0] lock_clash;
+  wire [NUM_CARRIERS-1:0] prev_clash;
+  wire [NUM_CARRIERS-1:0] known_clash;
+  wire [NUM_CARRIERS-1:0] integ_clash;
+  wire [NUM_CARRIERS-1:0] tlock_clash;
+  wire [NUM_CARRIERS-1:0] token_close;
+  wire [NUM_CARRIERS-1:0] corr_close;
+
+  // a mid interpolant owes its write from its itp_valid on
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_mid
+    logic owed;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        owed <= 1'b0;
+      end else if (sample && !sample_ontime && sample_slot == SLOT_W'(c)) begin
+        owed <= 1'b1;
+      end else if (mid_write && mid_write_slot == SLOT_W'(c)) begin
+        owed <= 1'b0;
+      end
+    end
+
+    assign mid_clash[c] = mid_read && mid_read_slot == SLOT_W'(c) && owed;
+  end
+
+  // the valid bits of PREV and the lock bits are flop rows written by a one-hot select
+  for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_bits
+    logic known_owed;
+    logic tlock_owed;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        known_owed <= 1'b0;
+        tlock_owed <= 1'b0;
+      end else begin
+        if (known_read && known_read_slot == SLOT_W'(c)) known_owed <= 1'b1;
+        else if (known_set[c]) known_owed <= 1'b0;
+
+        if (tlock_read && tlock_read_slot == SLOT_W'(c)) tlock_owed <= 1'b1;
+        else if (tlock_write[c]) tlock_owed <= 1'b0;
+      end
+    end
+
+    assign known_clash[c] = known_read && known_read_slot == SLOT_W'(c) && known_owed;
+    assign tlock_clash[c] = tlock_read && tlock_read_slot == SLOT_W'(c) && tlock_owed;
+  end
+
+  pzl_formal_rmw_props #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_lock (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .read      (lock_read),
+      .read_slot (lock_read_slot),
+      .write     (lock_write),
+      .write_slot(lock_write_slot),
+      .clash     (lock_clash)
+  );
+
+  pzl_formal_rmw_props #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_prev (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .read      (prev_read),
+      .read_slot (prev_read_slot),
+      .write     (prev_write),
+      .write_slot(prev_write_slot),
+      .clash     (prev_clash)
+  );
+
+
+  pzl_formal_rmw_props #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_integ (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .read      (integ_read),
+      .read_slot (integ_read_slot),
+      .write     (integ_write),
+      .write_slot(integ_write_slot),
+      .clash     (integ_clash)
+  );
+
+
+  pzl_formal_spacing_props #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_token (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .token     (token),
+      .token_slot(token_slot),
+      .close     (token_close)
+  );
+
+  pzl_formal_spacing_props #(
+      .NUM_CARRIERS(NUM_CARRIERS)
+  ) u_corr (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .token     (corr),
+      .token_slot(corr_slot),
+      .close     (corr_close)
+  );
+
+  pzl_formal_ted_mid_rmw :
+  assert property (@(posedge clk) disable iff (!rst_n) mid_clash == '0);
+
+  pzl_formal_ted_lock_rmw :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_clash == '0);
+
+  pzl_formal_ted_prev_rmw :
+  assert property (@(posedge clk) disable iff (!rst_n) prev_clash == '0);
+
+  pzl_formal_ted_known_rmw :
+  assert property (@(posedge clk) disable iff (!rst_n) known_clash == '0);
+
+  pzl_formal_ted_integ_rmw :
+  assert property (@(posedge clk) disable iff (!rst_n) integ_clash == '0);
+
+  pzl_formal_ted_tlock_rmw :
+  assert property (@(posedge clk) disable iff (!rst_n) tlock_clash == '0);
+
+  pzl_formal_ted_token_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) token_close == '0);
+
+  pzl_formal_ted_corr_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) corr_close == '0);
+
+endmodule
+
+bind pzl_ted pzl_formal_ted_props #(
+    .NUM_CARRIERS(NUM_CARRIERS)
+) u_pzl_formal_ted_props (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .sample          (itp_valid),
+    .sample_slot     (itp_slot),
+    .sample_ontime   (itp_ontime),
+    .mid_read        (u_entry.u_mid_ram.rd_en),
+    .mid_read_slot   (u_entry.u_mid_ram.rd_addr),
+    .mid_write       (u_entry.u_mid_ram.wr_en),
+    .mid_write_slot  (u_entry.u_mid_ram.wr_addr),
+    .lock_read       (u_lock.u_lock_ram.rd_en),
+    .lock_read_slot  (u_lock.u_lock_ram.rd_addr),
+    .lock_write      (u_lock.u_lock_ram.wr_en),
+    .lock_write_slot (u_lock.u_lock_ram.wr_addr),
+    .prev_read       (u_detect.u_prev_ram.rd_en),
+    .prev_read_slot  (u_detect.u_prev_ram.rd_addr),
+    .prev_write      (u_detect.u_prev_ram.wr_en),
+    .prev_write_slot (u_detect.u_prev_ram.wr_addr),
+    .known_read      (valid_s20),
+    .known_read_slot (slot_s20),
+    .known_set       (u_detect.prev_set_s21),
+    .integ_read      (u_loop.u_integ_ram.rd_en),
+    .integ_read_slot (u_loop.u_integ_ram.rd_addr),
+    .integ_write     (u_loop.u_integ_ram.wr_en),
+    .integ_write_slot(u_loop.u_integ_ram.wr_addr),
+    .tlock_read      (u_lock.valid_s7),
+    .tlock_read_slot (u_lock.slot_s7),
+    .tlock_write     (u_lock.slot_select_s10),
+    .token           (ted_valid),
+    .token_slot      (ted_slot),
+    .corr            (ted_corr_valid),
+    .corr_slot       (ted_corr_slot)
+);

@@ -156,12 +156,12 @@ module pzl_formal_ted (
   // the lock bit is read at s7 and written at s10, where it is read again in the cycle of its write
   wire              tlock_read = u_ted.u_lock.valid_s7;
   wire [SLOT_W-1:0] tlock_read_slot = u_ted.u_lock.slot_s7;
-  wire              tlock_write = u_ted.u_lock.valid_s10;
-  wire [SLOT_W-1:0] tlock_write_slot = u_ted.u_lock.slot_s10;
+  wire [NUM_CARRIERS-1:0] tlock_write = u_ted.u_lock.slot_select_s10;
 
-  // the valid bits of PREV are read and set with the ports of u_prev_ram
-  wire              known_read = u_ted.u_detect.valid_s20;
-  wire [SLOT_W-1:0] known_read_slot = u_ted.u_detect.slot_s20;
+  // the valid bits of PREV, read at s20 and set at s21
+  wire                    known_read = u_ted.u_detect.valid_s20;
+  wire [      SLOT_W-1:0] known_read_slot = u_ted.u_detect.slot_s20;
+  wire [NUM_CARRIERS-1:0] known_set = u_ted.u_detect.prev_set_s21;
 
   // on-time tokens by cycles after itp_valid, along the normalizer, detector and loop
   wire [LAST:0] stage_valid;
@@ -247,6 +247,10 @@ module pzl_formal_ted (
     reg       prev_owed = 1'b0;
     reg       integ_owed = 1'b0;
     reg       tlock_owed = 1'b0;
+    reg       known_owed = 1'b0;
+`ifdef COVER
+    reg [5:0] since_mid = SINCE_MAX;
+`endif
     reg       stage_ok;
     reg       lock_held;
     reg       prev_held;
@@ -315,7 +319,15 @@ module pzl_formal_ted (
         else if (integ_write && integ_write_slot == SLOT_W'(c)) integ_owed <= 1'b0;
 
         if (tlock_read && tlock_read_slot == SLOT_W'(c)) tlock_owed <= 1'b1;
-        else if (tlock_write && tlock_write_slot == SLOT_W'(c)) tlock_owed <= 1'b0;
+        else if (tlock_write[c]) tlock_owed <= 1'b0;
+
+        if (known_read && known_read_slot == SLOT_W'(c)) known_owed <= 1'b1;
+        else if (known_set[c]) known_owed <= 1'b0;
+
+`ifdef COVER
+        if (mid_write && mid_write_slot == SLOT_W'(c)) since_mid <= 6'd1;
+        else if (since_mid != SINCE_MAX) since_mid <= since_mid + 1'b1;
+`endif
       end
     end
 
@@ -331,7 +343,7 @@ module pzl_formal_ted (
         if (mid_read && mid_read_slot == SLOT_W'(c)) pzl_formal_ted_mid_rmw: assert (!mid_owed);
         if (lock_read && lock_read_slot == SLOT_W'(c)) pzl_formal_ted_lock_rmw: assert (!lock_owed);
         if (prev_read && prev_read_slot == SLOT_W'(c)) pzl_formal_ted_prev_rmw: assert (!prev_owed);
-        if (known_read && known_read_slot == SLOT_W'(c)) pzl_formal_ted_known_rmw: assert (!prev_owed);
+        if (known_read && known_read_slot == SLOT_W'(c)) pzl_formal_ted_known_rmw: assert (!known_owed);
         if (integ_read && integ_read_slot == SLOT_W'(c)) pzl_formal_ted_integ_rmw: assert (!integ_owed);
         if (tlock_read && tlock_read_slot == SLOT_W'(c)) pzl_formal_ted_tlock_rmw: assert (!tlock_owed);
         if (ted_valid && ted_slot == SLOT_W'(c)) pzl_formal_ted_token_spacing: assert (since_out >= 6'(SPACING));
@@ -339,7 +351,8 @@ module pzl_formal_ted (
 `ifndef SPEC_ONLY
         pzl_formal_ted_stage_state: assert (stage_ok);
         pzl_formal_ted_owed_state: assert (mid_owed == mid_held && lock_owed == lock_held && prev_owed == prev_held
-                                           && integ_owed == integ_held && tlock_owed == tlock_held);
+                                           && known_owed == prev_held && integ_owed == integ_held
+                                           && tlock_owed == tlock_held);
 `endif
       end
     end
@@ -350,7 +363,7 @@ module pzl_formal_ted (
     if (checking) begin
       pzl_formal_cover_ted_lock: cover (lock_read && lock_read_slot == 3'd1
                                         && stage_valid[LOCK_READ+SPACING] && stage_slot[LOCK_READ+SPACING] == 3'd1);
-      pzl_formal_cover_ted_mid: cover (mid_read && mid_read_slot == 3'd3 && g_carrier[3].since_sample == 6'(SAMPLE_SPACING));
+      pzl_formal_cover_ted_mid: cover (mid_read && mid_read_slot == 3'd3 && g_carrier[3].since_mid == 6'(SAMPLE_SPACING));
       pzl_formal_cover_ted_token: cover (ted_valid && ted_slot == 3'd2 && g_carrier[2].since_out == 6'(SPACING));
     end
   end

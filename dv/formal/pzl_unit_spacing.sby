@@ -19,7 +19,7 @@ cpr_cover: depth 80
 interp: depth 4
 interp_cover: depth 60
 ted: depth 4
-ted_cover: depth 70
+ted_cover: depth 64
 timeout 420
 
 [engines]
