@@ -1447,9 +1447,9 @@ are split by unit. The commit rules are proved without a bound on
 these proofs rely on is proved on ``pzl_ctx_apb``. The slot spacing and the
 read-modify-write of the ingress and the matched filter are proved without
 a bound on ``pzl_ingress`` and ``pzl_mf``, and the read-modify-write and
-token spacing of the interpolator, the carrier loop and the demapper are
-proved without a bound on ``pzl_interp``, ``pzl_cpr`` and ``pzl_demap``
-with their arithmetic cut. The FIFO, beat and isolation properties are
+token spacing of the interpolator, the detector, the carrier loop and the
+demapper are proved without a bound on ``pzl_interp``, ``pzl_ted``,
+``pzl_cpr`` and ``pzl_demap`` with their arithmetic cut. The FIFO, beat and isolation properties are
 bounded proofs from reset on the whole of ``pzl_ctx``, with carriers 0 and 1
 live and the other six held disabled: no token, report or gap names them and
 no ``COMMIT`` write sets their bits. Sequence continuity, FIFO reads, drop
@@ -1477,10 +1477,10 @@ isolation of the units in front of ``pzl_ctx`` rests on simulation
    * - ``dv/formal/pzl_formal_ingress.sv``, ``pzl_formal_mf.sv``
      - ``pzl_ingress`` and ``pzl_mf`` with free inputs and per-carrier
        spacing counters
-   * - ``dv/formal/pzl_formal_interp.sv``, ``pzl_formal_cpr.sv``,
-       ``pzl_formal_demap.sv``
-     - ``pzl_interp``, ``pzl_cpr`` and ``pzl_demap`` with free inputs,
-       per-carrier spacing counters and the stage invariants
+   * - ``dv/formal/pzl_formal_interp.sv``, ``pzl_formal_ted.sv``,
+       ``pzl_formal_cpr.sv``, ``pzl_formal_demap.sv``
+     - ``pzl_interp``, ``pzl_ted``, ``pzl_cpr`` and ``pzl_demap`` with free
+       inputs, per-carrier spacing counters and the stage invariants
    * - ``dv/formal/pzl_formal_egress.sv``
      - ``pzl_ctx_egress`` with the per-carrier model of the beats and the
        invariants over its write words, FIFOs and output queue
@@ -1503,7 +1503,8 @@ isolation of the units in front of ``pzl_ctx`` rests on simulation
    * - ``dv/checkers/pzl_formal_props.sv``
      - The concurrent form of every single-copy property, bound to
        ``pzl_ctx``, ``pzl_ctx_egress``, ``pzl_ingress``, ``pzl_mf``,
-       ``pzl_interp``, ``pzl_cpr`` and ``pzl_demap`` in every simulation
+       ``pzl_interp``, ``pzl_ted``, ``pzl_cpr`` and ``pzl_demap`` in every
+       simulation
 
 ``pzl_ctx_commit`` has no clock gate, so its harness runs with one solver
 step per cycle and takes its inputs directly. The other harnesses contain
@@ -1634,21 +1635,33 @@ stages to the age of its carrier's last token and keep two tokens of one
 carrier at least ``N`` stages apart, since the filter's latency exceeds
 ``N``.
 
-The interpolator, carrier loop and demapper harnesses follow the same
-pattern. Each drives its unit with free inputs and assumes only the token
-spacing at its input, and each proves that a read of a context word never
-finds its row owing a write-back and that the unit keeps the spacing at its
-output. The input spacing of the interpolator is what
-``pzl_formal_mf_token_spacing`` proves. The ``2N`` spacing at the inputs of
-the carrier loop and of the demapper is the symbol-path spacing of
-:doc:`microarchitecture`, and ``pzl_formal_cpr_token_spacing`` proves it at
-the carrier loop output, which is the demapper input. Nothing proves it at
-the detector output, because the detector has no spacing proof. The
-demapper output spacing covers the egress write word, which needs two
-cycles between two symbols of one carrier. The announcement one cycle ahead
-of a token (``mf_pre_valid``, ``ted_pre_valid``) is driven by the harness
-and followed in the next cycle by the token with the same slot, as the unit
-in front does.
+The interpolator, detector, carrier loop and demapper harnesses follow the
+same pattern. Each drives its unit with free inputs and assumes only the
+token spacing at its input, and each proves that a read of a per-carrier
+word never finds its row owing a write-back and that the unit keeps the
+spacing at its outputs. The input spacing of the interpolator is what
+``pzl_formal_mf_token_spacing`` proves. The detector harness assumes that
+two interpolants of one carrier are at least ``N`` cycles apart, which
+``pzl_formal_itp_token_spacing`` proves, and that two on-time interpolants
+of one carrier are at least ``2N`` cycles apart, which no proof covers (see
+Limits). ``pzl_formal_ted_token_spacing`` proves the ``2N`` spacing at the
+detector output, which is the carrier loop input, and
+``pzl_formal_cpr_token_spacing`` proves it at the carrier loop output, which
+is the demapper input. The demapper output spacing covers the egress write
+word, which needs two cycles between two symbols of one carrier. The
+announcement one cycle ahead of a token (``mf_pre_valid``,
+``itp_pre_valid``, ``ted_pre_valid``) is driven by the harness and followed
+in the next cycle by the token with the same slot, as the unit in front
+does.
+
+The detector returns one correction to the interpolator for each on-time
+interpolant. The correction queue of the interpolator appends one
+correction per cycle and keeps its tail pointers in flops that are read and
+written in the cycle of the append, so its read-modify-write needs no
+spacing between two corrections. Its depth of four entries per carrier
+relies on the rate of one correction per on-time interpolant, and
+``pzl_formal_ted_corr_spacing`` proves that two corrections of one carrier
+are at least ``2N`` cycles apart.
 
 The spacing proofs depend only on the valid and slot pipeline of each unit
 and on the enables and addresses of its context arrays. The arithmetic is
@@ -1686,11 +1699,30 @@ changed.
        copies of the valid pipeline in ``pzl_demap_avg`` and
        ``pzl_demap_est``, the read and write ports of the three words that
        are read and written back
+   * - ``pzl_ted``
+     - The outputs of ``pzl_cordic`` and ``pzl_ted_norm_recip``, the read
+       data of ``PREV``, ``INTEG`` and the lock word, the detector products
+       ``prod_i_s23`` and ``prod_q_s23``, the loop filter products
+       ``prop_prod_s26`` and ``inc_prod_s26``, and the lock thresholds and
+       comparisons (``on_prod_s8``, ``off_prod_s8``, ``rise_s10``,
+       ``fall_s10``)
+     - ``valid_s0`` with ``ontime_s0``, ``valid_s1``, ``norm_valid`` and the
+       slot in ``norm_data``, the lock stages ``token_valid`` and their
+       slots, ``valid_s22`` to ``valid_s30`` and their slots, the read and
+       write ports of ``u_mid_ram``, ``u_lock_ram``, ``u_prev_ram`` and
+       ``u_integ_ram``, ``prev_set_s21`` and ``slot_select_s10``
 
 With the timing NCO cut, the interpolator strobes any subset of its input
 samples, which includes every sequence the NCO can produce. No other cut
 value feeds a valid, a slot or an address, so a cut removes no case of the
-spacing properties. The detector (``pzl_ted``) has no spacing proof.
+spacing properties. In the detector every valid is a fixed delay of
+``itp_valid`` with ``itp_ontime``, the normalizer valids only select the
+result of the token's mode, and the lock result is written only into
+``ted_lock`` and ``ted_tlock``. Because no detector value outside the valid
+and slot stages reaches an assertion, Yosys removes the arithmetic when it
+prepares the detector harness, and the model of ``rmw-ted`` holds no
+multiplier other than the address scaling of the arrays. The cut keeps that
+true if a change connects arithmetic to an assertion.
 
 .. list-table::
    :header-rows: 1
@@ -1704,6 +1736,27 @@ spacing properties. The detector (``pzl_ted``) has no spacing proof.
    * - ``pzl_formal_itp_token_spacing``
      - Two samples of one carrier at the interpolator output
        (``itp_valid``) are at least ``N`` cycles apart
+   * - ``pzl_formal_ted_mid_rmw``
+     - A read of ``MID`` by an on-time interpolant at s0 never finds its row
+       owing the write of a mid interpolant that has entered
+   * - ``pzl_formal_ted_lock_rmw``
+     - A read of the lock word at s3 never finds its row owing the
+       write-back of stage s7
+   * - ``pzl_formal_ted_tlock_rmw``
+     - A read of ``LOCK`` at s7 never finds its row owing the write of
+       stage s10
+   * - ``pzl_formal_ted_prev_rmw``, ``pzl_formal_ted_known_rmw``
+     - A read of ``PREV`` or of its valid bit at s20 never finds its row
+       owing the write of stage s21
+   * - ``pzl_formal_ted_integ_rmw``
+     - A read of ``INTEG`` at s27 never finds its row owing the write-back
+       of stage s30
+   * - ``pzl_formal_ted_token_spacing``
+     - Two symbols of one carrier at the detector output (``ted_valid``)
+       are at least ``2N`` cycles apart
+   * - ``pzl_formal_ted_corr_spacing``
+     - Two corrections of one carrier (``ted_corr_valid``) are at least
+       ``2N`` cycles apart
    * - ``pzl_formal_cpr_context_rmw``
      - A read of the carrier loop context never finds its row owing the
        write-back of stage s14
@@ -1719,12 +1772,16 @@ spacing properties. The detector (``pzl_ted``) has no spacing proof.
        are at least ``2N`` cycles apart
 
 The invariants of these harnesses (``*_pair_state``, ``*_stage_state``,
-``*_owed_state``, ``pzl_formal_itp_strobe_state`` and
-``pzl_formal_dmp_copy_state``) keep two tokens of one carrier in the
-pipeline at least the spacing apart, tie every stage to the age of its
-carrier's last input and output, mark a row as owing exactly while a token
-of its carrier is between the read and the write stage, and equate the
-duplicated valid pipelines with the main one.
+``*_owed_state``, ``pzl_formal_itp_strobe_state``,
+``pzl_formal_dmp_copy_state`` and ``pzl_formal_ted_copy_state``) keep two
+tokens of one carrier in the pipeline at least the spacing apart, tie every
+stage to the age of its carrier's last input and output, mark a row as
+owing exactly while a token of its carrier is between the read and the
+write stage, and equate the duplicated valid pipelines with the main one.
+In the detector the main pipeline runs through the normalizer, the detector
+and the loop filter (s0 to s30), and the lock stages s2 to s11 are its
+copy. ``MID`` is owed exactly while a mid interpolant of the carrier is at
+s0.
 
 Output FIFO
 ~~~~~~~~~~~
@@ -2104,25 +2161,31 @@ and fails while their induction does not close.
 Planted faults
 ~~~~~~~~~~~~~~
 
-Each property of the commit, ingress, matched filter and ``pzl_ctx``
-proofs was shown once to catch a fault, on a copy of the tree under
-``build/fault`` that is never committed. The faults of the commit and spacing
-proofs are one-line changes to a copy of the RTL. Every such fault also made
-the k-induction fail, either in its base case or, as ``UNKNOWN``, in its
-induction step. To name the property that a fault breaks, each was run again
-as a bounded check from reset without the invariants (``SPEC_ONLY``), with
-abc bmc3 to 230 cycles for the commit unit and with smtbmc to 30 cycles for
-the spacing harnesses, and the first failure is listed. The faults of the
-``pzl_ctx`` proofs are planted at its ports, between the unit and the
-harness, and their runs use two solver steps per clock cycle.
+Each property of the commit, spacing, read-modify-write and ``pzl_ctx``
+proofs was shown once to catch a deliberate test bug, on a copy of the tree
+under ``build/fault`` that is never committed. The faults of the commit and
+spacing proofs are one-line changes to a copy of the RTL. Every such fault
+also made the k-induction of its proof task fail, either in its base case
+or, as ``UNKNOWN``, in its induction step. To name the property that a
+fault breaks, each was run again as a bounded check from reset without the
+invariants (``SPEC_ONLY``), and the first failure is listed. The bounded
+checks used abc bmc3 to 230 cycles for the commit unit, smtbmc to 30 cycles
+for the ingress and the matched filter, and abc bmc3 to 60 cycles (70 for
+the demapper output) for the interpolator, detector, carrier loop and
+demapper faults. The interpolator context fault was checked with smtbmc and
+yices to 20 cycles instead, because the conversion of the abc witness
+failed on that model. The faults of the ``pzl_ctx`` proofs are planted at
+its ports, between the unit and the harness, and their runs use two solver
+steps per clock cycle.
 
-For the interpolator, carrier loop and demapper, one property each was shown
-against a fault, on a copy of the RTL outside the tree, and only in the
-bounded form, with smtbmc and bitwuzla to 25, 30 and 25 cycles, not against
-the induction. ``pzl_formal_itp_context_rmw``,
-``pzl_formal_cpr_token_spacing``, ``pzl_formal_dmp_amp_rmw``,
-``pzl_formal_dmp_scale_rmw`` and ``pzl_formal_dmp_token_spacing`` have not
-been shown against a fault.
+The faults of ``pzl_formal_itp_token_spacing``,
+``pzl_formal_cpr_context_rmw`` and ``pzl_formal_dmp_average_rmw`` were run
+only as bounded checks, with smtbmc and bitwuzla to 25, 30 and 25 cycles, on
+a copy of the RTL outside the tree, and not against the induction. Of the
+other faults of these four units, the two marked in the table failed in the
+base case of the proof task, and the rest left its induction step
+``UNKNOWN`` with an ``*_owed_state``, ``*_stage_state`` or
+``*_copy_state`` invariant failing.
 
 .. list-table::
    :header-rows: 1
@@ -2179,6 +2242,47 @@ been shown against a fault.
      - Average write-back moved from d10 to d16
        (``PZL_DMP_AVG_WRITE_STAGE`` = 16)
      - Solver step 35
+   * - ``pzl_formal_itp_context_rmw``
+     - Context write-back removed (``wr_en`` of ``u_context`` tied low)
+     - Solver step 19
+   * - ``pzl_formal_cpr_token_spacing``
+     - ``cpr_valid`` also raised from stage s12
+     - Solver step 31
+   * - ``pzl_formal_dmp_amp_rmw``
+     - Amplitude word read in every cycle
+     - Solver step 3, also in the base case of the proof task
+   * - ``pzl_formal_dmp_scale_rmw``
+     - Scale word read in every cycle
+     - Solver step 3, also in the base case of the proof task
+   * - ``pzl_formal_dmp_token_spacing``
+     - ``valid_q`` also loaded from stage d49, so a symbol is presented
+       twice
+     - Solver step 107
+   * - ``pzl_formal_ted_mid_rmw``
+     - ``MID`` write removed
+     - Solver step 23
+   * - ``pzl_formal_ted_lock_rmw``
+     - Lock word write-back removed
+     - Solver step 45
+   * - ``pzl_formal_ted_tlock_rmw``
+     - ``LOCK`` update removed (``slot_select_s10`` held at 0)
+     - Solver step 53
+   * - ``pzl_formal_ted_prev_rmw``
+     - ``PREV`` write-back removed
+     - Solver step 79
+   * - ``pzl_formal_ted_known_rmw``
+     - Valid bit of ``PREV`` never set (``prev_set_s21`` held at 0)
+     - Solver step 79
+   * - ``pzl_formal_ted_integ_rmw``
+     - ``INTEG`` write-back removed
+     - Solver step 93
+   * - ``pzl_formal_ted_token_spacing``
+     - ``valid_s11`` also loaded from stage s9, so a symbol is presented
+       twice
+     - Solver step 29
+   * - ``pzl_formal_ted_corr_spacing``
+     - ``ted_corr_valid`` also raised from stage s28
+     - Solver step 65
    * - ``pzl_formal_sequence``
      - ``SEQ`` of carrier 0 one lower when it is 2, so a number repeats
      - Solver step 13
@@ -2277,9 +2381,13 @@ forms and the tests named:
   No two-copy harness of a unit in front of it exists, and the whole chain
   was not attempted, so their isolation rests on ``tb-isolation`` and the
   unit tests.
-* The detector (``pzl_ted``) has no read-modify-write or spacing proof
-  (its unit checker's spacing assertions in simulation). The ``2N``
-  spacing of its output is assumed at the input of the carrier loop proof.
+* The ``2N`` spacing of two on-time interpolants of one carrier is assumed
+  at the input of the detector proof. ``pzl_formal_itp_token_spacing``
+  proves only the ``N`` spacing of all interpolants, and that mid and
+  on-time interpolants alternate is checked only in simulation
+  (``pzl_ted_checker`` and ``pzl_ted_spacing_checker`` at s0). The ``2N``
+  spacing that the detector, carrier loop and demapper proofs establish
+  rests on this assumption.
 * The commit proofs take the apply reports as free inputs, so the cycle in
   which a marked commit clears is proved from its report set, not from the
   sample counts of the ingress and the interpolator. Those cycle bounds are
