@@ -1658,10 +1658,11 @@ The detector returns one correction to the interpolator for each on-time
 interpolant. The correction queue of the interpolator appends one
 correction per cycle and keeps its tail pointers in flops that are read and
 written in the cycle of the append, so its read-modify-write needs no
-spacing between two corrections. Its depth of four entries per carrier
-relies on the rate of one correction per on-time interpolant, and
-``pzl_formal_ted_corr_spacing`` proves that two corrections of one carrier
-are at least ``2N`` cycles apart.
+spacing between two corrections. Whether a correction finds four entries
+in its queue depends on the rate of the corrections and on their targets,
+and is checked in simulation by ``pzl_interp_checker``. The detector's part
+of it, two corrections of one carrier at least ``2N`` cycles apart, is
+proved by ``pzl_formal_ted_corr_spacing``.
 
 The spacing proofs depend only on the valid and slot pipeline of each unit
 and on the enables and addresses of its context arrays. The arithmetic is
@@ -2026,6 +2027,14 @@ parallel on the shared machine, and vary with its load.
      - Unbounded, k-induction over 2 cycles
      - smtbmc bitwuzla
      - 54 s
+   * - ``rmw-ted``
+     - ``ted_mid_rmw``, ``ted_lock_rmw``, ``ted_tlock_rmw``,
+       ``ted_prev_rmw``, ``ted_known_rmw``, ``ted_integ_rmw``,
+       ``ted_token_spacing``, ``ted_corr_spacing`` and their invariants,
+       carriers 0 to 7
+     - Unbounded, k-induction over 2 cycles
+     - smtbmc bitwuzla
+     - 111 s
    * - ``ctx-fifo``
      - ``sequence``, ``fifo_read``, ``drop_flag``, ``no_drop``
      - Bounded, 11 cycles
@@ -2054,11 +2063,12 @@ parallel on the shared machine, and vary with its load.
    * - ``commit-commit_cover``, ``commit-commit_drain_cover``,
        ``commit-shadow_cover``, ``spacing-ingress_cover``,
        ``spacing-mf_cover``, ``rmw-interp_cover``, ``rmw-cpr_cover``,
-       ``rmw-demap_cover``, ``ctx-fifo_cover``, ``iso-cover``
+       ``rmw-demap_cover``, ``rmw-ted_cover``, ``ctx-fifo_cover``,
+       ``iso-cover``
      - The covers listed below
      - Cover
      - smtbmc yices
-     - 8, 93, 5, 9, 10, 212, 15, 28, 31 and 19 s
+     - 8, 93, 5, 9, 10, 212, 15, 28, 236, 31 and 19 s
 
 The commit and spacing proofs hold in every reachable state, so they need
 no depth argument. They close within a few cycles because the invariants
@@ -2130,6 +2140,12 @@ carrier 0 alone.
        previous one needs about 70 cycles, and a cover run with bitwuzla
        had reached 54 cycles (109 solver steps) when it ran out of its
        time-out, so that cover is left out
+   * - ``rmw-ted_cover``
+     - 32
+     - A ``MID`` read of a carrier exactly ``N`` cycles after its write, a
+       lock word read and an output symbol of a carrier exactly ``2N``
+       cycles after its previous one. Two corrections exactly ``2N`` cycles
+       apart need about 49 cycles and are not covered
    * - ``ctx-fifo_cover``
      - 12
      - A beat of each carrier, the tracked beat and a stalled beat
@@ -2321,8 +2337,8 @@ and ``drop_count`` in ``backpressure`` or ``random_qpsk``, ``no_drop`` and
 seen one cycle longer, ``direct_apply`` with every direct apply hidden,
 ``mark_pending`` with ``ctx_mark_pending`` seen high whenever the commit is
 pending, and ``shadow_lock`` with a shadow bit seen inverted while the
-commit is pending. The spacing forms have not been shown against a fault in
-simulation.
+commit is pending. Of the spacing forms, only those of the detector were
+shown against a fault in simulation (`Concurrent forms`_).
 
 Concurrent forms
 ~~~~~~~~~~~~~~~~
@@ -2343,18 +2359,30 @@ ran without a failure in ``commit_disabled``, ``disable_reenable``,
 ``backpressure``, ``random_qpsk``, ``gaps`` and ``resync``. Two of these
 tests, ``commit_disabled`` and ``disable_reenable``, still fail on their own
 checks, which expect ``COMMIT`` to read 0 within a few cycles of a direct
-apply. The large build was only linted with the new forms, not run.
+apply. On the large build every form ran in the four tests named below.
 
-The spacing forms of the interpolator, the carrier loop and the demapper are
-in ``pzl_formal_itp_props``, ``pzl_formal_cpr_props`` and
-``pzl_formal_demap_props``, bound to ``pzl_interp``, ``pzl_cpr`` and
-``pzl_demap``. They take ``N`` and ``2N`` from the build. The drop report
-form ``pzl_formal_drop_events`` is in ``pzl_formal_egress_props``, bound to
-``pzl_ctx_egress``. On the small build these forms and all the others ran
+The spacing forms of the interpolator, the detector, the carrier loop and
+the demapper are in ``pzl_formal_itp_props``, ``pzl_formal_ted_props``,
+``pzl_formal_cpr_props`` and ``pzl_formal_demap_props``, bound to
+``pzl_interp``, ``pzl_ted``, ``pzl_cpr`` and ``pzl_demap``. They take ``N``
+and ``2N`` from the build. The drop report form ``pzl_formal_drop_events``
+is in ``pzl_formal_egress_props``, bound to ``pzl_ctx_egress``. On the small build these forms and all the others ran
 without a failure in ``backpressure``, ``random_mixed``, ``seq_wrap``,
-``random_qpsk``, ``isolation``, ``gaps``, ``reconfig`` and ``resync``. They
-have not been shown against a fault in simulation, and the large build was
-only linted with them.
+``random_qpsk``, ``isolation``, ``gaps``, ``reconfig`` and ``resync``.
+All forms, those of the detector included, ran without a failure in
+``random_mixed``, ``isolation``, ``reconfig`` and ``resync`` on both
+builds. The source list of ``unit-ted`` does not contain
+``pzl_formal_props.sv``. With the file added on the command line
+(``TED_TEST_SOURCES``), the detector forms ran without a failure in
+``unit-ted`` on both builds.
+
+The detector forms were shown against a fault in simulation on a copy of
+the RTL with the eight detector faults of `Planted faults`_ applied
+together. In ``unit-ted`` on the small build, run with the checker error
+limit raised, each of the eight forms failed, as did the array checkers
+``pzl_ted_rmw_checker`` of the lock word, ``PREV`` and ``INTEG``. The forms
+of the interpolator, the carrier loop and the demapper have not been shown
+against a fault in simulation.
 
 Limits
 ~~~~~~
