@@ -2034,7 +2034,7 @@ parallel on the shared machine, and vary with its load.
        carriers 0 to 7
      - Unbounded, k-induction over 2 cycles
      - smtbmc bitwuzla
-     - 111 s
+     - 141 s
    * - ``ctx-fifo``
      - ``sequence``, ``fifo_read``, ``drop_flag``, ``no_drop``
      - Bounded, 11 cycles
@@ -2068,7 +2068,7 @@ parallel on the shared machine, and vary with its load.
      - The covers listed below
      - Cover
      - smtbmc yices
-     - 8, 93, 5, 9, 10, 212, 15, 28, 236, 31 and 19 s
+     - 8, 93, 5, 9, 10, 212, 15, 28, 190, 31 and 19 s
 
 The commit and spacing proofs hold in every reachable state, so they need
 no depth argument. They close within a few cycles because the invariants
@@ -2169,10 +2169,16 @@ PASS, unbounded, k-induction over 2 cycles``. It fails when any run fails,
 ends in an error or a time-out (420 s per task), or leaves a property
 without a result. An induction that does not close is reported by
 SymbiYosys as ``UNKNOWN`` and fails too. Each run's log and counterexample
-are in ``build/formal/<run>``. One ``make formal`` of the 23 runs took 7.6
-minutes (457 s) of wall-clock time with ``FORMAL_JOBS`` = 2 on the shared
-machine. ``make formal-open`` runs the four ``egress-*`` runs the same way
-and fails while their induction does not close.
+are in ``build/formal/<run>``. One ``make formal`` of the 23 runs without
+``rmw-ted`` and ``rmw-ted_cover`` took 7.6 minutes (457 s) of wall-clock
+time with ``FORMAL_JOBS`` = 2 on the shared machine. A later ``make
+formal`` of all 25 runs, on the same machine under a heavier load, took 21
+minutes (1263 s). In it ``rmw-ted`` took 141 s and ``rmw-ted_cover`` 190
+s, every run passed except ``rmw-interp_cover``, which reached its
+time-out after 421 s (212 s in the earlier run), and ``make formal``
+therefore failed. The times of the two detector runs in the table of
+results are from that run. ``make formal-open`` runs the four ``egress-*``
+runs the same way and fails while their induction does not close.
 
 Planted faults
 ~~~~~~~~~~~~~~
