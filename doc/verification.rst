@@ -1451,7 +1451,8 @@ token spacing of the interpolator, the detector, the carrier loop and the
 demapper are proved without a bound on ``pzl_interp``, ``pzl_ted``,
 ``pzl_cpr`` and ``pzl_demap`` with their arithmetic cut. The FIFO, beat and
 isolation properties are bounded proofs from reset on the whole of
-``pzl_ctx``, with carriers 0 and 1 live and the other six held disabled: no token, report or gap names them and
+``pzl_ctx``, with carriers 0 and 1 live and the other six held disabled:
+no token, report or gap names them and
 no ``COMMIT`` write sets their bits. Sequence continuity, FIFO reads, drop
 flags, drop reports and beat content are also stated on ``pzl_ctx_egress``
 alone, the part of ``pzl_ctx`` that holds the write words, the FIFOs and
