@@ -2373,8 +2373,8 @@ the demapper are in ``pzl_formal_itp_props``, ``pzl_formal_ted_props``,
 ``pzl_formal_cpr_props`` and ``pzl_formal_demap_props``, bound to
 ``pzl_interp``, ``pzl_ted``, ``pzl_cpr`` and ``pzl_demap``. They take ``N``
 and ``2N`` from the build. The drop report form ``pzl_formal_drop_events``
-is in ``pzl_formal_egress_props``, bound to ``pzl_ctx_egress``. On the small build these forms and all the others ran
-without a failure in ``backpressure``, ``random_mixed``, ``seq_wrap``,
+is in ``pzl_formal_egress_props``, bound to ``pzl_ctx_egress``. On the
+small build these forms and all the others ran without a failure in ``backpressure``, ``random_mixed``, ``seq_wrap``,
 ``random_qpsk``, ``isolation``, ``gaps``, ``reconfig`` and ``resync``.
 All forms, those of the detector included, ran without a failure in
 ``random_mixed``, ``isolation``, ``reconfig`` and ``resync`` on both
