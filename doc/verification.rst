@@ -2201,14 +2201,13 @@ failed on that model. The faults of the ``pzl_ctx`` proofs are planted at
 its ports, between the unit and the harness, and their runs use two solver
 steps per clock cycle.
 
-The faults of ``pzl_formal_itp_token_spacing``,
-``pzl_formal_cpr_context_rmw`` and ``pzl_formal_dmp_average_rmw`` were run
-only as bounded checks, with smtbmc and bitwuzla to 25, 30 and 25 cycles, on
-a copy of the RTL outside the tree, and not against the induction. Of the
-other faults of these four units, the two marked in the table failed in the
-base case of the proof task, and the rest left its induction step
-``UNKNOWN`` with an ``*_owed_state``, ``*_stage_state`` or
-``*_copy_state`` invariant failing.
+The fault of ``pzl_formal_cpr_context_rmw`` was run only as a bounded
+check, with smtbmc and bitwuzla to 30 cycles, on a copy of the RTL outside
+the tree, and not against the induction. The faults of
+``pzl_formal_itp_token_spacing`` and ``pzl_formal_dmp_average_rmw`` were
+bounded with smtbmc and yices and with abc bmc3. Of the faults of these
+four units, the two marked in the table failed in the base case of the
+proof task, and the rest left its induction step ``UNKNOWN``.
 
 .. list-table::
    :header-rows: 1
