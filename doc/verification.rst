@@ -2188,26 +2188,25 @@ Each property of the commit, spacing, read-modify-write and ``pzl_ctx``
 proofs was shown once to catch a deliberate test bug, on a copy of the tree
 under ``build/fault`` that is never committed. The faults of the commit and
 spacing proofs are one-line changes to a copy of the RTL. Every such fault
-also made the k-induction of its proof task fail, either in its base case
-or, as ``UNKNOWN``, in its induction step. To name the property that a
+but one also made the k-induction of its proof task fail, either in its
+base case or, as ``UNKNOWN``, in its induction step. To name the property that a
 fault breaks, each was run again as a bounded check from reset without the
 invariants (``SPEC_ONLY``), and the first failure is listed. The bounded
 checks used abc bmc3 to 230 cycles for the commit unit, smtbmc to 30 cycles
 for the ingress and the matched filter, and abc bmc3 to 60 cycles (70 for
 the demapper output) for the interpolator, detector, carrier loop and
-demapper faults. The interpolator context fault was checked with smtbmc and
-yices to 20 cycles instead, because the conversion of the abc witness
-failed on that model. The faults of the ``pzl_ctx`` proofs are planted at
+demapper faults. The two interpolator faults were checked with smtbmc and
+yices to 20 and 30 cycles instead, because the conversion of the abc
+witness failed on the interpolator model. The faults of the ``pzl_ctx`` proofs are planted at
 its ports, between the unit and the harness, and their runs use two solver
 steps per clock cycle.
 
-The fault of ``pzl_formal_cpr_context_rmw`` was run only as a bounded
-check, with smtbmc and bitwuzla to 30 cycles, on a copy of the RTL outside
-the tree, and not against the induction. The faults of
-``pzl_formal_itp_token_spacing`` and ``pzl_formal_dmp_average_rmw`` were
-bounded with smtbmc and yices and with abc bmc3. Of the faults of these
-four units, the two marked in the table failed in the base case of the
-proof task, and the rest left its induction step ``UNKNOWN``.
+The exception is the fault of ``pzl_formal_cpr_context_rmw``, which was run
+only as a bounded check, with smtbmc and bitwuzla to 30 cycles, on a copy
+of the RTL outside the tree, and not against the induction. Of the other
+faults of the interpolator, detector, carrier loop and demapper, the two
+marked in the table failed in the base case of the proof task, and the rest
+left its induction step ``UNKNOWN``.
 
 .. list-table::
    :header-rows: 1
