@@ -1,11 +1,10 @@
 #!/usr/bin/env bash
 set -eu -o pipefail
 
-# usage: netlist.sh <synthesized netlist> <top> <output folder> [all|state]
+# usage: netlist.sh <synthesized netlist> <top> <output folder>
 netlist=$1
 top=$2
 out=$3
-trace=${4:-all}
 root=$(cd "$(dirname "$0")/../.." && pwd)
 export TMPDIR=/tmp
 
@@ -60,28 +59,9 @@ yosys -q -l "$out/netlist_sim.log" -p "
   write_verilog -noattr $out/power_sim_raw.v;
 "
 
-# The internal nodes of the cells are kept out of the trace. With "state" only
-# the outputs of flops, latches, clock gates and tiles and the ports are
-# traced, and OpenSTA propagates the activity through the logic between them.
-touch "$out/state_nets.txt"
-if [ "$trace" = state ]; then
-  python3 "$root/syn/power/vcd_pins.py" --netlist "$out/power_sta.json" --top "$top" \
-    --state-nets "$out/state_nets.txt"
-fi
-awk -v trace="$trace" '
-FILENAME == ARGV[1] { state[$0] = 1; next }
-FNR == 1 { while ((getline line < ARGV[2]) > 0) if (line ~ /^  (input|output|inout) /) port[name_of(line)] = 1 }
-function name_of(line,   text) {
-  text = line
-  sub(/^  (wire|reg|input|output|inout) (\[[^]]*\] )?/, "", text)
-  sub(/ ?;$/, "", text)
-  sub(/^\\/, "", text)
-  return text
-}
+# the internal nodes of the cells are kept out of the trace
+awk '
 /^  (wire|reg) (\[[^]]*\] )?pzl_cell_/ { held[count++] = $0; next }
-trace == "state" && /^  (wire|reg) / && !(name_of($0) in state) && !(name_of($0) in port) {
-  held[count++] = $0; next
-}
 count > 0 && !/^  (wire|reg|input|output|inout) / {
   print "  /*verilator tracing_off*/"
   for (line = 0; line < count; line++) print held[line]
@@ -89,5 +69,5 @@ count > 0 && !/^  (wire|reg|input|output|inout) / {
   count = 0
 }
 { print }
-' "$out/state_nets.txt" "$out/power_sim_raw.v" > "$out/power_sim.v"
+' "$out/power_sim_raw.v" > "$out/power_sim.v"
 rm -f "$out/power_sim_raw.v"

@@ -7,64 +7,71 @@ import os
 import sys
 
 UNITS = ["u_ingress", "u_mf", "u_interp", "u_ted", "u_cpr", "u_demap", "u_ctx"]
+CASES = ["all", "four"]
 TARGET_RATIO = 0.35
 
-
-def unit_of(instance, units):
-    head = instance.split(".", 1)[0]
-    if head in UNITS:
-        return head
-    return units.get(instance, "top")
+# least share of the cells of each kind that must take their activity from the VCD
+MATCH_LIMIT = 0.95
+REQUIRED_KINDS = ["flop", "gate", "tile"]
 
 
-def load_unit_map(directory):
-    # logic cells of a flat netlist carry numbers, not their unit
-    path = os.path.join(directory, "netlist", "units.txt")
-    units = {}
-    if os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                name, unit = line.rstrip("\n").split("\t")
-                units[name] = unit
-    return units
+class Missing(Exception):
+    pass
 
 
-def load_design(path):
-    with open(path) as handle:
-        data = json.load(handle)
-    total = data.get("Total", data.get("total"))
-    internal = float(total["internal"])
-    switching = float(total["switching"])
-    leakage = float(total["leakage"])
-    return {"dynamic": internal + switching, "leakage": leakage,
-            "total": internal + switching + leakage}
-
-
-def load_units(path, unit_map):
-    # OpenSTA writes instance names with sta escapes, which are not valid json
-    with open(path) as handle:
-        data = json.loads(handle.read().replace("\\[", "[").replace("\\]", "]"))
-    rows = data if isinstance(data, list) else data.get("instances", [])
-    units = {}
-    for row in rows:
-        unit = unit_of(row["name"], unit_map)
-        dynamic = float(row["internal"]) + float(row["switching"])
-        units[unit] = units.get(unit, 0.0) + dynamic
-    return units
-
-
-def load_counts(path):
+def read_json(path):
     if not os.path.exists(path):
-        sys.exit("power: %s missing" % path)
-    counts = {}
+        raise Missing("%s missing" % path)
+    # OpenSTA escapes brackets in instance names, which json does not allow
+    with open(path) as handle:
+        text = handle.read().replace("\\[", "[").replace("\\]", "]")
+    try:
+        return json.loads(text)
+    except ValueError as error:
+        raise Missing("%s unreadable: %s" % (path, error))
+
+
+def read_counts(path, fields):
+    if not os.path.exists(path):
+        raise Missing("%s missing" % path)
+    rows = {}
     with open(path) as handle:
         for line in handle:
-            key, value = line.split()
-            counts[key] = int(value)
-    return counts
+            words = line.split()
+            if len(words) != fields + 1:
+                raise Missing("%s: unparsed line %r" % (path, line))
+            rows[words[0]] = [int(word) for word in words[1:]]
+    if not rows:
+        raise Missing("%s empty" % path)
+    return rows
 
 
-def steps_ok(directory):
+def dynamic(row):
+    return float(row["internal"]) + float(row["switching"])
+
+
+def load_case(directory, case):
+    base = os.path.join(directory, case)
+    total = read_json(base + "_total.json").get("Total")
+    if total is None:
+        raise Missing("%s_total.json has no Total" % base)
+    units = {"top": 0.0}
+    for row in read_json(base + "_units.json"):
+        name = row["name"]
+        units[name if name in UNITS else "top"] += dynamic(row)
+    for unit in UNITS:
+        if unit not in units:
+            raise Missing("%s_units.json has no %s" % (base, unit))
+    return {
+        "dynamic": dynamic(total),
+        "leakage": float(total["leakage"]),
+        "units": units,
+        "cells": read_counts(base + "_cells.txt", 2),
+        "origins": read_counts(base + "_origins.txt", 1),
+    }
+
+
+def failed_steps(directory):
     path = os.path.join(directory, "steps.txt")
     if not os.path.exists(path):
         return ["steps.txt missing"]
@@ -74,6 +81,11 @@ def steps_ok(directory):
             step, status = line.split()
             if status != "0":
                 failed.append("%s exited with %s" % (step, status))
+    steps = {line.split()[0] for line in open(path)}
+    for case in CASES:
+        for name in ("sim", "names", "sta"):
+            if "%s_%s" % (case, name) not in steps:
+                failed.append("%s_%s did not run" % (case, name))
     return failed
 
 
@@ -95,7 +107,7 @@ def read_text(path):
 
 
 def milliwatts(value):
-    return "%.3f" % (value * 1e3)
+    return "%.2f" % (value * 1e3)
 
 
 def main():
@@ -106,74 +118,76 @@ def main():
     parser.add_argument("--carriers", type=int, default=32)
     args = parser.parse_args()
 
-    failed = steps_ok(args.dir)
+    failed = failed_steps(args.dir)
     if failed:
         sys.exit("power: " + ", ".join(failed))
+    try:
+        runs = {case: load_case(args.dir, case) for case in CASES}
+    except Missing as error:
+        sys.exit("power: %s" % error)
 
-    unit_map = load_unit_map(args.dir)
-    runs = {}
-    for annotation, suffix in (("every net", ""), ("state nets", "_state")):
-        runs[annotation] = {}
-        for case in ("all", "four"):
-            base = os.path.join(args.dir, case + suffix)
-            run = load_design(base + "_total.json")
-            run["units"] = load_units(base + "_instances.json", unit_map)
-            run["origins"] = load_counts(base + "_origins.txt")
-            runs[annotation][case] = run
-        runs[annotation]["ratio"] = (runs[annotation]["four"]["dynamic"] /
-                                     runs[annotation]["all"]["dynamic"])
+    # every kind must be matched, in both runs
+    errors = []
+    for case in CASES:
+        cells = runs[case]["cells"]
+        for kind in REQUIRED_KINDS:
+            if cells.get(kind, [0, 0])[0] == 0:
+                errors.append("%s: no %s cell in the netlist" % (case, kind))
+        for kind, (total, annotated) in cells.items():
+            if total and annotated < MATCH_LIMIT * total:
+                errors.append("%s: %d of %d %s cells annotated, below %.0f%%" %
+                              (case, annotated, total, kind, 100 * MATCH_LIMIT))
 
-    commit = read_text(os.path.join(args.dir, "commit.txt"))
-    times = read_text(os.path.join(args.dir, "times.txt")).replace("\n", ", ")
-    sizes = read_text(os.path.join(args.dir, "sizes.txt")).replace("\n", ", ")
-    labels = {"all": "%d of %d" % (args.carriers, args.carriers),
-              "four": "%d of %d" % (enabled_in("four", args.carriers), args.carriers)}
+    ratio = runs["four"]["dynamic"] / runs["all"]["dynamic"]
+    labels = {case: "%d of %d" % (enabled_in(case, args.carriers), args.carriers)
+              for case in CASES}
     lines = [
-        "commit: %s" % commit,
+        "commit: %s" % read_text(os.path.join(args.dir, "commit.txt")),
         "window: cycles %d to %d of the stream, TT corner, 425 MHz" %
         (args.start, args.start + args.window),
-        "step times in seconds: %s" % times,
-        "file sizes in bytes: %s" % sizes,
+        "step times in seconds: %s" %
+        read_text(os.path.join(args.dir, "times.txt")).replace("\n", ", "),
         "",
-        "| annotation | run | dynamic mW | leakage mW | total mW | driver pins by origin |",
-        "| --- | --- | --- | --- | --- | --- |",
+        "| run | kind | cells | annotated from the VCD | share |",
+        "| --- | --- | --- | --- | --- |",
     ]
-    for annotation in runs:
-        for case in ("all", "four"):
-            run = runs[annotation][case]
-            origins = ", ".join("%s %d" % item for item in sorted(run["origins"].items()))
-            lines.append("| %s | %s | %s | %s | %s | %s |" % (
-                annotation, labels[case], milliwatts(run["dynamic"]), milliwatts(run["leakage"]),
-                milliwatts(run["total"]), origins))
-    lines.append("")
-    for annotation in runs:
-        lines.append("dynamic ratio %s to %s, %s annotated: %.1f%% (target below %.0f%%)" % (
-            labels["four"], labels["all"], annotation, 100.0 * runs[annotation]["ratio"],
-            100.0 * TARGET_RATIO))
-    lines += ["", "| unit | annotation | %s dynamic mW | %s dynamic mW | ratio |" %
-              (labels["all"], labels["four"]), "| --- | --- | --- | --- | --- |"]
+    for case in CASES:
+        for kind, (total, annotated) in sorted(runs[case]["cells"].items()):
+            share = "%.2f%%" % (100.0 * annotated / total) if total else "-"
+            lines.append("| %s | %s | %d | %d | %s |" % (labels[case], kind, total, annotated,
+                                                         share))
+    lines += ["", "| run | driver pins by origin |", "| --- | --- |"]
+    for case in CASES:
+        origins = ", ".join("%s %d" % (origin, count[0])
+                            for origin, count in sorted(runs[case]["origins"].items()))
+        lines.append("| %s | %s |" % (labels[case], origins))
+    lines += ["", "| run | dynamic mW | leakage mW |", "| --- | --- | --- |"]
+    for case in CASES:
+        lines.append("| %s | %s | %s |" % (labels[case], milliwatts(runs[case]["dynamic"]),
+                                          milliwatts(runs[case]["leakage"])))
+    lines += ["", "dynamic ratio %s to %s: %.1f%% (target below %.0f%%)" %
+              (labels["four"], labels["all"], 100.0 * ratio, 100.0 * TARGET_RATIO)]
+    lines += ["", "| unit | %s dynamic mW | %s dynamic mW | ratio |" %
+              (labels["all"], labels["four"]), "| --- | --- | --- | --- |"]
     for unit in UNITS + ["top"]:
-        for annotation in runs:
-            full = runs[annotation]["all"]["units"].get(unit, 0.0)
-            four = runs[annotation]["four"]["units"].get(unit, 0.0)
-            share = "%.1f%%" % (100.0 * four / full) if full > 0 else "-"
-            lines.append("| %s | %s | %s | %s | %s |" % (unit, annotation, milliwatts(full),
-                                                         milliwatts(four), share))
+        full = runs["all"]["units"][unit]
+        four = runs["four"]["units"][unit]
+        share = "%.1f%%" % (100.0 * four / full) if full > 0 else "-"
+        lines.append("| %s | %s | %s | %s |" % (unit, milliwatts(full), milliwatts(four), share))
 
     text = "\n".join(lines) + "\n"
     with open(os.path.join(args.dir, "summary.md"), "w") as handle:
         handle.write(text)
     with open(os.path.join(args.dir, "summary.json"), "w") as handle:
-        json.dump({"runs": runs, "start": args.start, "window": args.window, "commit": commit},
-                  handle, indent=1)
+        json.dump({"runs": runs, "ratio": ratio, "errors": errors}, handle, indent=1)
     print(text, end="")
 
-    # the target is judged on the run with every net annotated
-    ratio = runs["every net"]["ratio"]
+    if errors:
+        sys.exit("power: " + "; ".join(errors))
     if args.carriers != 32:
         print("power: not the large build, the target does not apply")
     else:
-        print("power: %s" % ("met" if ratio < TARGET_RATIO else "missed"))
+        print("power: target %s" % ("met" if ratio < TARGET_RATIO else "missed"))
 
 
 if __name__ == "__main__":
