@@ -11,7 +11,8 @@ puts "read_vcd [expr {[clock milliseconds] - $begin}] ms"
 report_activity_annotation > $::env(PWR_OUT)_annotation.rpt
 
 # A cell counts as annotated when every output pin holds the activity of the
-# VCD. The data and address inputs of the tiles must hold it too.
+# VCD. The data and address inputs of the tiles must hold it too, unless the
+# netlist ties them to a constant.
 set counts [open $::env(PWR_OUT)_cells.txt w]
 set missing [open $::env(PWR_OUT)_missing.txt w]
 foreach {kind patterns} {flop DFF* latch {DHL* DLL*} gate ICG* tile fakeregfile*} {
@@ -19,7 +20,7 @@ foreach {kind patterns} {flop DFF* latch {DHL* DLL*} gate ICG* tile fakeregfile*
   set annotated 0
   foreach pattern $patterns {
     foreach cell [get_cells -hierarchical -filter "ref_name =~ $pattern" *] {
-      set from_vcd 1
+      set unmatched ""
       foreach pin [get_pins -of_objects $cell] {
         set direction [get_property $pin direction]
         set data_input [expr {$kind eq "tile" && $direction eq "input"
@@ -27,16 +28,17 @@ foreach {kind patterns} {flop DFF* latch {DHL* DLL*} gate ICG* tile fakeregfile*
         if {$direction ne "output" && !$data_input} {
           continue
         }
-        if {[lindex [get_property $pin activity] 2] ne "vcd"} {
-          set from_vcd 0
+        set origin [lindex [get_property $pin activity] 2]
+        if {$origin ne "vcd" && !($data_input && $origin eq "constant")} {
+          set unmatched "[get_property $pin lib_pin_name] $origin"
           break
         }
       }
       incr total
-      if {$from_vcd} {
+      if {$unmatched eq ""} {
         incr annotated
       } else {
-        puts $missing "$kind [get_full_name $cell]"
+        puts $missing "$kind [get_full_name $cell] $unmatched"
       }
     }
   }
@@ -45,14 +47,24 @@ foreach {kind patterns} {flop DFF* latch {DHL* DLL*} gate ICG* tile fakeregfile*
 close $counts
 close $missing
 
-# origin of the activity on every driver pin
+# origin of the activity on every driver pin, and the cells left without one
 set origins [dict create]
+set unknown [dict create]
 foreach pin [get_pins -hierarchical -filter "direction == output && is_hierarchical == 0" *] {
-  dict incr origins [lindex [get_property $pin activity] 2]
+  set origin [lindex [get_property $pin activity] 2]
+  dict incr origins $origin
+  if {$origin eq "unknown"} {
+    dict incr unknown [get_property [get_cells -of_objects $pin] ref_name]
+  }
 }
 set file [open $::env(PWR_OUT)_origins.txt w]
 dict for {origin count} $origins {
   puts $file "$origin $count"
+}
+close $file
+set file [open $::env(PWR_OUT)_unknown.txt w]
+dict for {cell count} $unknown {
+  puts $file "$cell $count"
 }
 close $file
 

@@ -57,8 +57,12 @@ def load_case(directory, case):
         raise Missing("%s_total.json has no Total" % base)
     units = {"top": 0.0}
     for row in read_json(base + "_units.json"):
-        name = row["name"]
-        units[name if name in UNITS else "top"] += dynamic(row)
+        # a unit flattened into the top leaves its cells and kept modules
+        # there, named after its instance
+        unit = row["name"].split(".", 1)[0]
+        if unit not in UNITS:
+            unit = "top"
+        units[unit] = units.get(unit, 0.0) + dynamic(row)
     for unit in UNITS:
         if unit not in units:
             raise Missing("%s_units.json has no %s" % (base, unit))

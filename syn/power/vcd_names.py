@@ -24,7 +24,7 @@ def read_cells(path):
             kind, ref, name = line.split()
             dotted = name.replace("/", ".")
             if kind == "port":
-                ports.add(name)
+                ports.add(re.sub(r"\[\d+\]$", "", name))
             elif kind in ("flop", "latch"):
                 # an ASAP7 flop has only QN, the inverse of the register bit
                 output = "QN" if "QN" in ref else "Q"
