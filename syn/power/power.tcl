@@ -8,11 +8,22 @@ read_sdc $::env(PWR_SDC)
 set begin [clock milliseconds]
 read_vcd -scope $::env(PWR_TOP) $::env(PWR_VCD)
 puts "read_vcd [expr {[clock milliseconds] - $begin}] ms"
-report_activity_annotation > $::env(PWR_OUT)_annotation.rpt
+report_activity_annotation -report_annotated > $::env(PWR_OUT)_annotation.rpt
 
-# A cell counts as annotated when every output pin holds the activity of the
-# VCD. The data and address inputs of the tiles must hold it too, unless the
-# netlist ties them to a constant.
+# OpenSTA propagates activity across the flops but never from the outputs of
+# a macro, so the annotated pins are read back from the report instead of
+# from the activity that propagation leaves on them
+set from_vcd [dict create]
+set report [open $::env(PWR_OUT)_annotation.rpt]
+while {[gets $report line] >= 0} {
+  if {[lindex $line 0] eq "vcd"} {
+    dict set from_vcd [lindex $line 1] 1
+  }
+}
+close $report
+
+# A cell counts as annotated when every output pin is, and a tile also needs
+# its data, address and enable inputs unless the netlist ties them off.
 set counts [open $::env(PWR_OUT)_cells.txt w]
 set missing [open $::env(PWR_OUT)_missing.txt w]
 foreach {kind patterns} {flop DFF* latch {DHL* DLL*} gate ICG* tile fakeregfile*} {
@@ -28,9 +39,9 @@ foreach {kind patterns} {flop DFF* latch {DHL* DLL*} gate ICG* tile fakeregfile*
         if {$direction ne "output" && !$data_input} {
           continue
         }
-        set origin [lindex [get_property $pin activity] 2]
-        if {$origin ne "vcd" && !($data_input && $origin eq "constant")} {
-          set unmatched "[get_property $pin lib_pin_name] $origin"
+        if {![dict exists $from_vcd [get_full_name $pin]]
+            && !($data_input && [lindex [get_property $pin activity] 2] eq "constant")} {
+          set unmatched [get_property $pin lib_pin_name]
           break
         }
       }
