@@ -74,82 +74,113 @@ detector's entry, detector and loop stages.
 Measurement
 -----------
 
-``make power`` synthesizes the large build, simulates the netlist and lets
-OpenSTA compute the power from the simulated activity. It runs on
+``make power`` measures the dynamic power of the large build at the
+typical corner, once with every carrier enabled and once with four. The
+activity comes from a Verilator simulation of the RTL, and OpenSTA
+computes the power of the synthesized netlist from it. The target uses
 ``POWER_CORES`` = 2 cores by default.
 
 #. The top is synthesized with ``syn/config.mk`` and
-   ``SYNTH_HIERARCHICAL=1``. The units stay modules through technology
-   mapping, so every cell name starts with its unit instance.
+   ``SYNTH_HIERARCHICAL=1``. Modules larger than the platform's
+   ``SYNTH_MINIMUM_KEEP_SIZE`` (1,000 NAND2 equivalents on ASAP7) stay
+   modules, so every cell name starts with its unit instance. The units
+   are kept, except ``u_ctx``, whose own cells and kept modules are placed
+   in the top with names that start with ``u_ctx.``.
    ``POWER_NETLIST=<file>`` skips this step and measures an existing
    netlist.
-#. ``syn/power/netlist.sh`` flattens the netlist into an analysis view of
-   cells only and a simulation view in which every cell is replaced by its
-   liberty function. ``ICGx1_ASAP7_75t_R`` is modelled by
-   ``syn/power/pzl_power_cells.v`` and the tiles by ``dv/tech``. Only the
-   state nets of the simulation view are traced: the outputs of flops,
-   latches, clock gates and tiles, and the ports.
-#. The simulation view is compiled by Verilator with the harness
-   ``syn/power/pzl_power_main.cpp``, which resets the block, applies the
-   register writes of the scenario, streams its samples without a break and
-   dumps a VCD of the window only. The VCD is written twice per cycle, in
-   the low phase after the inputs change and after the rising edge.
-#. ``syn/power/vcd_pins.py`` renames every net of the VCD to the cell pin
-   that drives it, because OpenSTA annotates pins and carries the activity
-   of a driver to its loads.
-#. ``syn/power/activity.py`` evaluates every combinational cell of the
-   analysis view from its liberty function over the whole window, starting
-   from the traced values, and writes the time at one, the time at zero
-   and the toggle count of each of their output pins to a SAIF file.
-#. ``syn/power/power.tcl`` reads the typical-corner libraries, the analysis
-   view and ``syn/constraints.sdc`` twice. The first run reads the VCD
-   only, and the second reads the VCD and the SAIF. Each run writes the
-   power reports and the origin of the activity of every driver pin.
-#. ``syn/power/summary.py`` adds the instances up by unit for both runs.
+#. Verilator compiles ``pzl_demod`` with ``NUM_CARRIERS`` = 32, the tile
+   models of ``dv/tech`` and the harness ``syn/power/pzl_power_main.cpp``.
+   The harness resets the block, applies the register writes of the
+   scenario, streams its samples without a break and dumps a VCD of the
+   window only. It writes the VCD twice per cycle, in the low phase after
+   the inputs change and after the rising edge.
+#. ``syn/power/cells.tcl`` lists the flops, latches, clock gates and tiles
+   of the netlist and its ports.
+#. ``syn/power/vcd_names.py`` renames the signals of the VCD that hold the
+   state of these cells to the cell pins they drive, one bit per pin, and
+   drops every other signal except the ports.
+#. ``syn/power/power.tcl`` reads the typical-corner libraries, the netlist
+   and ``syn/constraints.sdc``, then the renamed VCD with ``read_vcd
+   -scope pzl_demod``. OpenSTA propagates the activity from the annotated
+   pins through the rest of the netlist. The script counts the annotated
+   cells of each kind and writes ``report_power`` for the design and for
+   each top-level instance.
+#. ``syn/power/summary.py`` checks the runs and writes the tables below.
 
-The logic is evaluated with one bit per half cycle, so each net sees
-exactly the zero-delay values a trace of that net in the Verilator
-simulation would hold. ``activity.py`` fails the run when the computed
-logic disagrees with the simulation. It compares the output of every flop
-after each rising edge of its clock with the next state computed from its
-inputs, and every output port driven by logic with its traced value. It
-also fails on a cell without a liberty function, on a combinational loop
-and on a state net missing from the VCD.
+The VCD is taken from the RTL rather than from the netlist because a
+Verilator build of the whole netlist of the large build stalls in gcc on
+its largest generated functions.
+
+The annotated pins are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 25 30 45
 
-   * - Driver pins
-     - State nets run
-     - Every net run
-   * - Outputs of flops, latches, clock gates and tiles, and the ports
-     - VCD
-     - VCD
-   * - Outputs of combinational cells
-     - propagated by OpenSTA
-     - SAIF from ``activity.py``
+   * - Cells
+     - Pins
+     - Signal of the RTL simulation
+   * - Flops
+     - ``Q``, or ``QN`` inverted
+     - The register bit that the flop holds
+   * - Clock gates (``ICGx1_ASAP7_75t_R``)
+     - ``GCLK`` and ``ENA``
+     - ``gated_clk`` and ``enable`` of the ``pzl_clock_gate`` instance
+   * - Tiles
+     - Every port except the clocks
+     - The same port of the tile model
+   * - Top ports
+     - Every port
+     - The same port
 
-Input pins take the activity of the driver of their net. Propagation
-assumes that the inputs of a gate switch independently, so it misses the
-correlation between reconvergent paths, and the run of record is the one
-with every net annotated. Tracing every net in Verilator instead was tried
-on the large build of an earlier RTL, and its build did not finish.
+Yosys names a flop after the register bit it holds, with its cell type as
+a suffix (``u_ingress/ing_count_s2[3]$_DFF_P_`` for bit 3 of
+``ing_count_s2``). A module flattened into its parent adds its instance
+name with a dot. With the suffix removed and every ``/`` replaced by a
+dot, the name of the cell is the name of the bit in the VCD
+(``pzl_demod.u_ingress.ing_count_s2[3]``). The flops with an asynchronous
+reset (``DFFASRHQNx1_ASAP7_75t_R``) have only the inverted output ``QN``,
+so the bit is inverted for that pin, and the others
+(``DFFHQx4_ASAP7_75t_R``) drive ``Q``. A clock gate's instance ``u_icg``
+exists only in the netlist, and it takes the signals of the
+``pzl_clock_gate`` instance around it.
 
-A flat netlist from ``make synth-pzl_demod`` names its mapped logic cells
-by number, not by unit. ``activity.py`` charges each such cell to the unit
-that most of its loads belong to, or to the unit of its drivers when it
-only drives output ports, and writes the choice to ``netlist/units.txt``,
-which ``summary.py`` reads.
+A cell counts as annotated when ``report_activity_annotation`` lists all
+its outputs as taken from the VCD, and for a tile also its data, address
+and enable inputs, except those that the netlist ties to a constant.
+``make power`` fails when a step exits with an error, when a report or one
+of its fields is missing, when the netlist has no flop, clock gate or
+tile, or when less than 95% of the cells of any kind are annotated in
+either run. The cells that are not annotated are listed with their first
+missing pin in ``all_missing.txt`` and ``four_missing.txt``.
+
+Registers declared as unpacked arrays (``value_i`` and ``value_q`` of
+``pzl_cpr_detect``, ``one_pair_d44`` and ``zero_pair_d44`` of
+``pzl_demap_maxlog``, ``token_pipe`` of ``pzl_interp``, ``queue_head`` and
+``queue_tail`` of ``pzl_interp_queue``) become Yosys memories, whose flops
+are named after one flat vector (``value_i[0][100]``). They do not match
+the VCD, so their outputs take the activity that OpenSTA derives from
+their inputs.
+
+Every other pin takes the activity that OpenSTA propagates from the
+annotated ones through the liberty function of each cell, assuming that
+the inputs of a cell switch independently. The estimate therefore misses
+the correlation between reconvergent paths and every glitch, and it has
+no clock tree and no wire parasitics. OpenSTA starts its propagation only
+at the ports and at the outputs of liberty flops and clock gates, so the
+annotated activity of the tile outputs is not used. These pins and the
+few cells that only they drive keep the origin ``unknown`` and count no
+switching.
 
 The two scenarios differ only in ``CFG.ENABLE``. In
 ``syn/power/cases/all.json`` every carrier is enabled, and in
 ``four.json`` only carriers 4, 12, 20 and 28, which carry BPSK at mu = 1,
-QPSK at mu = 0, 8-PSK at mu = -1 and 16-APSK at mu = 1. Every carrier draws
-its samples from its own seed, so the four carriers see the same traffic in
-both runs. The stream holds 2,000 samples per carrier (64,000 cycles), and
-the window covers cycles 40,000 to 44,095, after about 1,250 samples per
-carrier, when every loop has settled.
+QPSK at mu = 0, 8-PSK at mu = -1 and 16-APSK at mu = 1. The sample streams
+of both scenarios are identical, so the four carriers see the same
+traffic. The stream holds 2,000 samples per carrier (64,000 cycles), and
+the window covers cycles 40,000 to 44,095 (``POWER_START`` and
+``POWER_WINDOW``), after about 1,250 samples per carrier, when every loop
+has settled.
 
 .. list-table::
    :header-rows: 1
@@ -158,90 +189,98 @@ carrier, when every loop has settled.
    * - Output in ``build/power``
      - Contents
    * - ``summary.md``, ``summary.json``
-     - The tables below, the step times and the file sizes
+     - The tables below and the step times
    * - ``all_total.rpt``, ``four_total.rpt``
-     - ``report_power`` of the whole design, every net annotated
-   * - ``all_state_total.rpt``, ``four_state_total.rpt``
-     - The same with the state nets annotated
-   * - ``*_instances.json``
-     - Power of every instance
-   * - ``*_origins.txt``, ``*_propagated.txt``
-     - Driver pins by origin of their activity, and the names of those
-       not annotated
+     - ``report_power`` of the design
+   * - ``*_units.json``
+     - Power of every top-level instance
+   * - ``*_cells.txt``, ``*_missing.txt``
+     - Cells of each kind and how many are annotated, and the names of
+       those that are not
+   * - ``*_origins.txt``
+     - Driver pins by origin of their activity
    * - ``*_annotation.rpt``
-     - ``report_activity_annotation`` of every pin
-   * - ``all.saif``, ``four.saif``
-     - Activity of the combinational outputs
-   * - ``*.sim.log``, ``*.activity.log``, ``*.sta.log``
-     - Output beats of the run, the checks of ``activity.py`` and the read
-       times of OpenSTA
-   * - ``steps.txt``
-     - Exit status of every step
+     - ``report_activity_annotation``
+   * - ``*.sim.log``, ``*.names.log``, ``*.sta.log``
+     - Output beats of the simulation, renamed signals and OpenSTA log
+   * - ``steps.txt``, ``times.txt``
+     - Exit status and wall time of every step
+   * - ``*_unknown.txt``
+     - Cell types of the driver pins left without an activity
 
-The steps below were timed on the large build with the flat netlist of
-``syn/run.sh pzl_demod 32 2`` passed in with ``POWER_NETLIST``, on the RTL
-of commit 8be8dcf (before the timing-loop, carrier-loop and interpolator
-changes that followed it). The machine was shared, with a load of 12 to
-20 on 8 cores.
+The step times below were measured on a shared machine with a load of
+about 24 on 8 cores. The netlist was synthesized with the flow command
+of ``syn/power/run.sh`` and passed in with ``POWER_NETLIST``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 60 40
 
    * - Step
      - Wall time
-   * - Synthesis (``syn/run.sh pzl_demod 32 2``, 409,381 cells)
-     - 4,049 s
-   * - ``netlist.sh``, both views
-     - 387 s
-   * - Preparation of the cell functions (``activity.py``, once)
-     - 33 s (342,996 combinational and 66,385 state cells)
-   * - Verilator build of the simulation view
-     - stopped after 2,814 s, not finished (see below)
-
-The run on that RTL was stopped before it finished. Its Verilator build
-was still compiling one 5.4 MB file of the simulation view
-(``Vpzl_demod___024root__4.cpp``) after 1,960 s, while the whole build of
-the earlier RTL took 1,464 s. The file holds one function of 46,765 lines
-for the logic that follows the inputs (``_ico_comb__TOP__3``), which
-``--output-split-cfuncs`` did not split. The simulation, ``activity.py`` and both
-OpenSTA runs have therefore not been run on the large build, and the
-figures below are still those of the earlier RTL with the state nets
-annotated.
+   * - Synthesis, hierarchical (449,920 cells)
+     - 2,970 s
+   * - Verilator build of the RTL
+     - 297 s
+   * - ``cells.tcl``
+     - 36 s
+   * - Simulation, 44,727 cycles per run
+     - 10 s
+   * - ``vcd_names.py`` (32 of 32, VCD of 246 MB)
+     - 136 s
+   * - ``power.tcl``, each run
+     - 620 to 640 s
+   * - ``make power`` with ``POWER_NETLIST``, both runs in parallel
+     - 893 s
 
 Results
 -------
 
-``build/power/summary.md`` holds the figures of the last run, with the
-power in mW at the typical corner.
+The figures below were measured by ``make power`` at the typical corner,
+and ``build/power/summary.md`` holds those of the last run. In the window 1,349 beats left the
+block with 32 carriers enabled and 158 with 4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Cells of the netlist
+     - Count
+     - Annotated from the VCD
+   * - Flops
+     - 64,536
+     - 63,263 (98.0%)
+   * - Clock gates
+     - 1,171
+     - 1,171 (100%)
+   * - Tiles
+     - 38
+     - 38 (100%)
+
+Of the 451,720 driver pins of the leaf cells, 64,434 take their activity
+from the VCD and 385,230 from propagation. The 1,978 pins without an
+activity are the 1,838 tile outputs and 140 cells driven only by them,
+and the outputs of the 78 tie cells take OpenSTA's default input activity.
 
 .. list-table::
    :header-rows: 1
    :widths: 25 25 25 25
 
    * - Run
-     - Dynamic
-     - Leakage
-     - Total
+     - Dynamic, mW
+     - Leakage, mW
+     - Total, mW
    * - 32 of 32 carriers
-     - 228.3
-     - 4.4
-     - 232.8
+     - 277.6
+     - 5.0
+     - 282.6
    * - 4 of 32 carriers
-     - 43.8
-     - 4.4
-     - 48.2
+     - 47.0
+     - 5.0
+     - 51.9
 
 The target is a dynamic power with 4 of 32 carriers enabled below 35% of
-the figure with all 32 enabled. ``make power`` measured 19.2%, with the
-state nets annotated and the logic propagated, on the RTL
-from before the active configuration moved into per-carrier arrays and
-before the stage banks of the ingress, carrier loop and demapper were
-clock-gated (the run writes its commit to ``build/power/commit.txt``). It
-has not been measured again on the current RTL. The
-netlist was synthesized beforehand with the flow command of
-``syn/power/run.sh`` and passed in with ``POWER_NETLIST``. In the
-window 1,350 beats left the block with 32 carriers and 158 with 4.
+the figure with all 32 enabled. ``make power`` measured 16.9%.
 
 .. list-table::
    :header-rows: 1
@@ -252,39 +291,34 @@ window 1,350 beats left the block with 32 carriers and 158 with 4.
      - 4 of 32, dynamic mW
      - Ratio
    * - ``u_ingress``
-     - 5.1
-     - 1.4
-     - 27.0%
+     - 4.75
+     - 1.20
+     - 25.2%
    * - ``u_mf``
-     - 119.3
-     - 19.5
+     - 119.30
+     - 19.46
      - 16.3%
    * - ``u_interp``
-     - 36.5
-     - 5.0
-     - 13.6%
+     - 75.14
+     - 10.12
+     - 13.5%
    * - ``u_ted``
-     - 15.4
-     - 3.3
-     - 21.1%
+     - 23.52
+     - 4.61
+     - 19.6%
    * - ``u_cpr``
-     - 18.6
-     - 4.5
-     - 24.5%
+     - 21.63
+     - 3.75
+     - 17.4%
    * - ``u_demap``
-     - 30.9
-     - 8.6
-     - 27.8%
+     - 30.77
+     - 6.29
+     - 20.4%
    * - ``u_ctx``
-     - 2.5
-     - 1.6
-     - 61.6%
+     - 2.55
+     - 1.54
+     - 60.2%
    * - Top cells
-     - 0.001
-     - 0.001
-     - 100%
-
-Combinational cells carry 74% of the power with 32 carriers and 44% with
-4, and all of their activity is propagated, so the ratio depends on the
-independence assumption above. The figure must be measured again on the
-current RTL with every net annotated.
+     - below 0.01
+     - below 0.01
+     - n/a

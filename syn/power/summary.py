@@ -148,7 +148,7 @@ def main():
     lines = [
         "commit: %s" % read_text(os.path.join(args.dir, "commit.txt")),
         "window: cycles %d to %d of the stream, TT corner, 425 MHz" %
-        (args.start, args.start + args.window),
+        (args.start, args.start + args.window - 1),
         "step times in seconds: %s" %
         read_text(os.path.join(args.dir, "times.txt")).replace("\n", ", "),
         "",
