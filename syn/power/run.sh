@@ -51,7 +51,7 @@ analyze() {
   local case=$1
   PWR_LIBS="$libs" PWR_NETLIST="$netlist" PWR_TOP=$top PWR_SDC="$root/syn/constraints.sdc" \
     PWR_VCD="$out/$case.vcd" PWR_OUT="$out/$case" \
-    sta -no_init -no_splash -exit syn/power/power.tcl > "$out/$case.sta.log" 2>&1
+    sta -no_init -no_splash -exit "$out/power.tcl" > "$out/$case.sta.log" 2>&1
 }
 
 measure() {
@@ -79,6 +79,10 @@ main() {
   git diff --quiet HEAD -- rtl 2>/dev/null || commit="$commit with local rtl changes"
   echo "$commit" > "$out/commit.txt"
 
+  # OpenSTA reads its script line by line while it runs, so it runs copies
+  # that an edit during the measurement cannot change
+  cp syn/power/cells.tcl syn/power/power.tcl "$out/"
+
   # the units are kept as modules, so that the power splits by unit
   netlist=${POWER_NETLIST:-}
   if [ -z "$netlist" ]; then
@@ -99,7 +103,7 @@ main() {
 
   step rtl_build build_rtl || return 1
   PWR_LIBS="$libs" PWR_NETLIST="$netlist" PWR_TOP=$top PWR_CELLS="$out/cells.txt" \
-    step cells sta -no_init -no_splash -exit syn/power/cells.tcl > "$out/cells.log" 2>&1 || return 1
+    step cells sta -no_init -no_splash -exit "$out/cells.tcl" > "$out/cells.log" 2>&1 || return 1
 
   measure all &
   measure four &
