@@ -9,7 +9,12 @@ set input_delay_min 100
 set output_delay_max 470
 set output_delay_min 0
 
-create_clock -name clk -period $clock_period [get_ports clk]
+# a sub-block behind a stage clock gate of its unit takes that gated clock
+set clock_port [get_ports -quiet clk]
+if {[llength $clock_port] == 0} {
+  set clock_port [get_ports stage_clk]
+}
+create_clock -name clk -period $clock_period $clock_port
 
 # io budget
 set data_inputs {}

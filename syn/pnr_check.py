@@ -83,17 +83,17 @@ def main():
         # input delay that every block assumes of its neighbours
         sdc = read(Path(__file__).with_name("constraints.sdc")) or ""
         match = re.search(r"^set input_delay_min\s+(\d+)", sdc, re.MULTILINE)
-        launch = [values.get(("launch", key)) for key in ("insertion", "clock_to_output")]
+        earliest = values.get(("launch", "earliest"))
         if match is None:
             failures.append("no input_delay_min in constraints.sdc")
-        elif None in launch or "none" in launch:
-            failures.append("no launch insertion or clock-to-output in the corner report")
+        elif earliest in (None, "none", ""):
+            failures.append("no earliest register launch in the corner report")
         else:
-            result["launch_insertion"] = round(float(launch[0]), 1)
-            result["launch_clock_to_output"] = round(float(launch[1]), 1)
-            earliest = float(launch[0]) + float(launch[1])
-            if earliest < int(match.group(1)):
-                failures.append(f"earliest launch {earliest:.1f} ps is below the minimum input delay {match.group(1)} ps")
+            result["launch_earliest"] = round(float(earliest), 1)
+            result["launch_insertion"] = round(float(values.get(("launch", "insertion"), "nan")), 1)
+            result["launch_register"] = values.get(("launch", "register"))
+            if float(earliest) < int(match.group(1)):
+                failures.append(f"earliest launch {float(earliest):.1f} ps is below the minimum input delay {match.group(1)} ps")
 
     synth_stat = read(Path(args.reports) / "synth_stat.txt")
     if synth_stat is not None:

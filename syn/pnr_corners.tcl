@@ -26,39 +26,34 @@ foreach corner $::env(CORNERS) {
   puts $report "$corner hold [corner_slack $corner min]"
 }
 
-# earliest launch of a register output, which bounds the minimum input delay
-# that this block supports as a launcher for its neighbours
-proc min_insertion {} {
-  set latency none
-  foreach pin [all_registers -edge_triggered -clock_pins] {
-    foreach transition {rise fall} {
-      set arrival [get_property $pin arrival_min_$transition]
-      if {$arrival ne "" && ($latency eq "none" || $arrival < $latency)} {
-        set latency $arrival
-      }
-    }
-  }
-  return $latency
-}
-
-proc min_clock_to_output {} {
-  set delay none
+# earliest launch of a register output, the clock arrival at the register
+# plus its clock-to-output, which bounds the minimum input delay that this
+# block supports as a launcher for its neighbours
+proc earliest_launch {} {
+  set launch none
   foreach pin [all_registers -edge_triggered -output_pins] {
     foreach edge [get_timing_edges -to $pin] {
-      if {![get_property [get_property $edge from_pin] is_register_clock]} {
+      set clock_pin [get_property $edge from_pin]
+      if {![get_property $clock_pin is_register_clock]} {
         continue
       }
       foreach transition {rise fall} {
-        set value [get_property $edge delay_min_$transition]
-        if {$delay eq "none" || $value < $delay} {
-          set delay $value
+        set arrival [get_property $clock_pin arrival_min_$transition]
+        if {$arrival eq ""} {
+          continue
+        }
+        set total [expr {$arrival + [get_property $edge delay_min_$transition]}]
+        if {$launch eq "none" || $total < [lindex $launch 0]} {
+          set launch [list $total $arrival [get_full_name $pin]]
         }
       }
     }
   }
-  return $delay
+  return $launch
 }
 
-puts $report "launch insertion [min_insertion]"
-puts $report "launch clock_to_output [min_clock_to_output]"
+set launch [earliest_launch]
+puts $report "launch earliest [lindex $launch 0]"
+puts $report "launch insertion [lindex $launch 1]"
+puts $report "launch register [lindex $launch 2]"
 close $report
