@@ -67,10 +67,11 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 
 # pzl_ctx_apb has every carrier's shadows and readback fields as ports, about
-# 11,600 pins, which need a die perimeter of about 1,100 um at the placer's
-# spacing on M4 and M5, so its die is sized by its pins and not by its cells
+# 11,600 pins, so its pins are placed one track apart and its die is sized by
+# their count and not by its cells
 ifeq ($(SYN_TOP),pzl_ctx_apb)
-export CORE_UTILIZATION = 5
+export CORE_UTILIZATION = 20
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
 export NUM_CORES ?= $(shell nproc)
