@@ -34,12 +34,8 @@ VALGRIND_RUN = $(VALGRIND) -q --error-exitcode=1 --leak-check=full
 # built at -O1, the level at which the metrics' uninitialized read (since fixed) showed
 VALGRIND_CXXFLAGS := -O1 -g -std=c++17 -Wall -Wextra
 
-# two self-test processes of about equal run time, to stay within two minutes under load
-VALGRIND_SPLIT := zero_carrier,output,hop_through_model,timing_lock,timing_loop,flush,mark
-
-# pull_in is left out because its 2.5 million model cycles cost about 40 s of processor time under memcheck
-# and repeat the acquisition path that the random_mixed stream runs
-VALGRIND_SKIP := pull_in
+# pull_in and zero_carrier take about as long under memcheck as the rest of the self-test and the stream
+VALGRIND_SPLIT := pull_in,zero_carrier
 
 $(VALGRIND_BUILD)/%.o: %.cpp $(MODEL_HEADERS) | $(VALGRIND_BUILD)
 	$(CXX) $(VALGRIND_CXXFLAGS) -c $< -o $@
@@ -61,20 +57,17 @@ valgrind: $(VALGRIND_BUILD)/pzl_model_main $(VALGRIND_BUILD)/pzl_model_selftest 
 	@if ! command -v $(VALGRIND) > /dev/null; then echo "FAIL $(VALGRIND) not found"; exit 1; fi
 	@cd $(VALGRIND_BUILD); \
 	$(VALGRIND_RUN) ./pzl_model_selftest --only $(VALGRIND_SPLIT) > selftest_a.log 2>&1 & first=$$!; \
-	$(VALGRIND_RUN) ./pzl_model_selftest --except $(VALGRIND_SPLIT),$(VALGRIND_SKIP) > selftest_b.log 2>&1; \
-	second=$$?; \
+	$(VALGRIND_RUN) ./pzl_model_selftest --except $(VALGRIND_SPLIT) > selftest_b.log 2>&1; second=$$?; \
 	$(VALGRIND_RUN) ./pzl_model_main --carriers 8 --regs $(VALGRIND_STIM).regs --stream $(VALGRIND_STIM).bin \
 	  --quiet > stream.log 2>&1; stream=$$?; \
 	wait $$first; first=$$?; \
 	cat selftest_a.log selftest_b.log stream.log; \
 	status=0; \
-	for result in "self-test $(VALGRIND_SPLIT):$$first" "rest of the self-test but $(VALGRIND_SKIP):$$second" \
+	for result in "self-test $(VALGRIND_SPLIT):$$first" "rest of the self-test:$$second" \
 	  "random_mixed stream:$$stream"; do \
 	  if [ "$${result##*:}" != 0 ]; then echo "FAIL valgrind, $${result%:*}, exit $${result##*:}"; status=1; fi; \
 	done; \
-	if [ $$status = 0 ]; then \
-	  echo "PASS valgrind: the self-test but $(VALGRIND_SKIP), and the random_mixed stream of 8 carriers"; \
-	fi; \
+	if [ $$status = 0 ]; then echo "PASS valgrind: the self-test and the random_mixed stream of 8 carriers"; fi; \
 	exit $$status
 
 clean:
