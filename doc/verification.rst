@@ -349,12 +349,11 @@ self-test and the ``random_mixed`` stream of the small build through
 The model is compiled at ``-O1`` for this run, because an uninitialized read
 in the 8-PSK and 16-APSK metrics, since fixed, showed only at that level. The
 self-test runs as two processes in parallel, split with its ``--only`` and
-``--except`` options. The acquisition check (``pull_in``) is left out of this
-run. Its 2.5 million model cycles cost about 40 s of processor time under
-memcheck and repeat the acquisition path of the stream, and with it the run
-took about 3 minutes on the loaded machine. Without it the test took 2.0
-minutes at a load average of 18 to 21 on 8 cores. A missing ``valgrind``
-fails the test.
+``--except`` options. One runs the acquisition check (``pull_in``, about 36 s
+of processor time under memcheck) and ``zero_carrier``, and the other runs
+the rest of the self-test and then the stream. The whole run costs about
+105 s of processor time, and it took 118 s at a load average of 12 on
+8 cores. A missing ``valgrind`` fails the test.
 
 Stimulus generator
 ------------------
