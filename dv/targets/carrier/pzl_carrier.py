@@ -45,6 +45,19 @@ MISSED_LOCK_TARGET = "missed check: lock-time target, 95% locked within 8,000 sy
 MISSED_SLIP_LOCK = "missed check: carrier lock does not follow the step within its limits"
 MISSED_SWITCH = "missed check: switched carrier does not lock and reach the fresh 16-APSK symbol error rate"
 MISSED_APSK_SIGNS = "missed check: 16-APSK LLR sign errors above the float receiver by more than three sigma"
+MISSED_LIMIT_START = ("missed check: lock-time target from the frequency limit, 95% of 16-APSK trials locked within "
+                      "8,000 symbols of the step without false lock")
+
+# 16-APSK started at the frequency limit, FREQ in 2^-32 turn per symbol
+FREQ_LIMIT = 1 << 27
+LIMIT_OFFSET = 0.01
+LEAD_ESN0_DB = 30.0
+LEAD_SYMBOLS = 4500
+STEP_SEARCH = (5000, 7000)
+STEP_CHOICE = 1 << 19
+STEP_HELD = 8
+STEP_TRIES = 6
+STEP_TOLERANCE = 1 << 20
 
 
 class Runner:
@@ -87,18 +100,19 @@ class Runner:
         print("%s: case %s, seed %d" % (name, case, spec["seed"] if seed is None else seed))
         return truth.load_sidecar(os.path.join(self.stim, "%s-n%d.json" % (name, CARRIERS)))
 
-    def simulate(self, test, name, extra=()):
-        log = os.path.join(self.logs, name + ".log")
-        beats = os.path.join(self.logs, name + ".beats")
+    def simulate(self, test, name, extra=(), run=None):
+        run = run or name
+        log = os.path.join(self.logs, run + ".log")
+        beats = os.path.join(self.logs, run + ".beats")
         command = [self.tb, "+TEST=" + test, "+SEED=1", "+SCENARIO=" + name, "+STIM_DIR=" + self.stim,
                    "+BEATS_FILE=" + beats, "+MAX_CYCLES=4000000",
-                   "+verilator+coverage+file+" + os.path.join(self.logs, name + ".dat")] + list(extra)
+                   "+verilator+coverage+file+" + os.path.join(self.logs, run + ".dat")] + list(extra)
         with open(log, "w") as handle:
             status = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT).returncode
         with open(log) as handle:
             text = handle.read()
         if status != 0 or "TEST PASSED" not in text:
-            self.fail("%s: testbench run failed, see %s" % (name, log))
+            self.fail("%s: testbench run failed, see %s" % (run, log))
         return text, truth.read_beats(beats) if os.path.exists(beats) else {}
 
     def run_probe(self, name):
@@ -726,9 +740,163 @@ def command_loss(runner, args):
             runner.fail("8-PSK loss %.2f dB at %.1f samples per symbol, target 0.3 dB" % (loss, key))
 
 
+def first_sample(params, symbol):
+    info = params["truth"]
+    return int(math.ceil((symbol - info["time_of_sample0"]) / info["symbols_per_sample"]))
+
+
+def spliced_lead(runner, name, seed, changes):
+    """The scenario at its own Es/N0 with the first LEAD_SYMBOLS symbols of every carrier at LEAD_ESN0_DB.
+
+    Both streams draw the same labels, timing and carrier phase from the seed, so only the noise changes at
+    the splice.
+    """
+    lead = runner.generate("dr22_apsk", name + "_lead", seed, changes=changes,
+                           defaults={"esn0_db": LEAD_ESN0_DB})
+    sidecar = runner.generate("dr22_apsk", name, seed, changes=changes)
+    samples = sidecar["samples_per_carrier"]
+    base = os.path.join(runner.stim, "%s-n%d" % (name, CARRIERS))
+    words = np.fromfile(base + ".bin", dtype=">u4").reshape(samples, CARRIERS)
+    lead_words = np.fromfile(os.path.join(runner.stim, "%s_lead-n%d.bin" % (name, CARRIERS)),
+                             dtype=">u4").reshape(samples, CARRIERS)
+    for carrier in range(CARRIERS):
+        params = sidecar["carriers"][carrier]
+        other = lead["carriers"][carrier]
+        same = all(params["truth"][key] == other["truth"][key]
+                   for key in ("labels", "symbols_per_sample", "time_of_sample0"))
+        if not same or any(params[key] != other[key] for key in ("dft", "phase", "rms", "step_time", "step_dft")):
+            runner.fail("%s carrier %d: lead-in and scenario differ in more than the noise" % (name, carrier))
+        end = first_sample(params, LEAD_SYMBOLS)
+        words[:end, carrier] = lead_words[:end, carrier]
+    words.reshape(-1).astype(">u4").tofile(base + ".bin")
+    return sidecar
+
+
+def signed(values):
+    values = np.asarray(values, dtype=np.float64)
+    return np.where(values >= 2.0 ** 31, values - 2.0 ** 32, values)
+
+
+def step_candidates(runner, name, sidecar, probe):
+    """Per carrier, the symbols after which FREQ has sat at the limit for STEP_HELD symbols."""
+    candidates = {}
+    for carrier in range(CARRIERS):
+        params = sidecar["carriers"][carrier]
+        _, _, index = truth.errors(params, probe[carrier])
+        near = np.abs(FREQ_LIMIT - np.abs(signed(probe[carrier]["freq"]))) <= STEP_CHOICE
+        held = np.convolve(near.astype(np.int64), np.ones(STEP_HELD, dtype=np.int64))[:near.size] == STEP_HELD
+        chosen = np.nonzero(held & (index >= STEP_SEARCH[0]) & (index <= STEP_SEARCH[1]))[0]
+        candidates[carrier] = [int(index[k]) + 1 for k in chosen]
+        if not candidates[carrier]:
+            runner.fail("%s carrier %d: FREQ never held within %d of the limit for %d symbols between symbols "
+                        "%d and %d" % (name, carrier, STEP_CHOICE, STEP_HELD, STEP_SEARCH[0], STEP_SEARCH[1]))
+    return candidates
+
+
+def freq_at(params, rows, step):
+    _, _, index = truth.errors(params, rows)
+    at = int(np.searchsorted(index, step))
+    return float(signed(rows["freq"][at:at + 1])[0]) if at < index.size else float("nan"), at
+
+
+def command_dr22(runner, args):
+    results = []
+    for seed in [int(s) for s in args.seeds.split(",")]:
+        name = "dr22_%d" % seed
+        search = spliced_lead(runner, name + "_search", seed, {})
+        candidates = step_candidates(runner, name, search, runner.run_probe(name + "_search"))
+
+        # the step disturbs the last symbols before it, so a carrier whose FREQ has left the limit at the
+        # step in the model tries its next candidate
+        steps = {carrier: values[0] for carrier, values in candidates.items() if values}
+        for attempt in range(STEP_TRIES):
+            changes = {}
+            for carrier, step in steps.items():
+                dft = float(search["carriers"][carrier]["dft"])
+                changes[str(carrier)] = {"step_time": step, "step_dft": -math.copysign(LIMIT_OFFSET, dft) - dft}
+            sidecar = spliced_lead(runner, name, seed, changes)
+            probe = runner.run_probe(name)
+            moved = []
+            for carrier, step in sorted(steps.items()):
+                freq, _ = freq_at(sidecar["carriers"][carrier], probe[carrier], step)
+                later = [value for value in candidates[carrier] if value > step + STEP_HELD]
+                if abs(FREQ_LIMIT - abs(freq)) > STEP_TOLERANCE and later and attempt + 1 < STEP_TRIES:
+                    steps[carrier] = later[0]
+                    moved.append(carrier)
+            if not moved:
+                break
+            print("%s: carriers %s left the limit before the step, next candidates tried" %
+                  (name, " ".join(str(c) for c in moved)))
+
+        _, beats = runner.simulate("carrier_stream", name)
+        runner.compare_beats(name, probe, beats)
+
+        # register readback before the first step, compared with the model by the testbench
+        if steps:
+            read_at = CARRIERS * (min(first_sample(sidecar["carriers"][c], s) for c, s in steps.items()) - 64)
+            text, _ = runner.simulate("carrier_readback", name, ["+READ_AT=%d" % read_at], run=name + "_read")
+            rows = parse_readback(text)
+            if len(rows) != CARRIERS:
+                runner.fail("%s: %d readback rows at cycle %d" % (name, len(rows), read_at))
+            for _, carrier, status, _, freq, _, _ in rows:
+                print("%s carrier %d: FREQ %.6f and CSTATUS %x at cycle %d, before the step" %
+                      (name, carrier, signed([freq])[0] / 2.0 ** 32, status, read_at))
+                if (status & 0xA) != 0x8:
+                    runner.fail("%s carrier %d: CSTATUS %x before the step, acquisition without lock expected" %
+                                (name, carrier, status))
+
+        for carrier, step in sorted(steps.items()):
+            params = sidecar["carriers"][carrier]
+            rows = probe[carrier]
+            freq, at = freq_at(params, rows, step)
+            dft = float(params["dft"]) + float(params["step_dft"])
+            result = lock_analysis(params, rows, sidecar["samples_per_carrier"], step)
+            lock = field(rows["beat"], 30, 1) & field(rows["beat"], 31, 1)
+            reported = np.nonzero(lock[at:result["index"].size])[0]
+            result.update({"seed": seed, "carrier": carrier, "step": step, "freq": freq, "dft": dft,
+                           "error": 360.0 * (freq / 2.0 ** 32 - dft), "sps": float(params["sps"]),
+                           "locked_before": int(np.count_nonzero(lock[:at])),
+                           "first_lock": int(reported[0]) if reported.size else None,
+                           "last_freq": float(signed(rows["freq"][result["index"].size - 1:result["index"].size])[0])})
+            results.append(result)
+            if not abs(FREQ_LIMIT - abs(freq)) <= STEP_TOLERANCE:
+                runner.fail("%s carrier %d: FREQ %.6f at the step, not within %.6f of the limit" %
+                            (name, carrier, freq / 2.0 ** 32, STEP_TOLERANCE / 2.0 ** 32))
+            if result["observed"] < LOCK_LIMIT + LOCK_HOLD:
+                runner.fail("%s carrier %d: %d symbols observed after the step, %d needed" %
+                            (name, carrier, result["observed"], LOCK_LIMIT + LOCK_HOLD))
+
+    print("16-APSK at %.1f dB from the frequency limit: %d trials" % (float(sidecar["carriers"][0]["esn0_db"]),
+                                                                     len(results)))
+    print("seed carrier     sps  step at  FREQ at step     dfT  error deg  locked before  first lock  lock time  "
+          "false locks  FREQ at end  symbols after step")
+    for r in results:
+        print("%4d %7d %7.3f %8d %13.6f %7.4f %10.2f %14d %11s %10s %12d %12.6f %19d" % (
+            r["seed"], r["carrier"], r["sps"], r["step"], r["freq"] / 2.0 ** 32, r["dft"], r["error"],
+            r["locked_before"], "none" if r["first_lock"] is None else r["first_lock"],
+            "no lock" if r["lock_time"] is None else r["lock_time"], r["false_locks"], r["last_freq"] / 2.0 ** 32,
+            r["index"].size - int(np.searchsorted(r["index"], r["step"]))))
+    locked = sorted(r["lock_time"] for r in results if r["lock_time"] is not None)
+    false = sum(r["false_locks"] for r in results)
+    needed = int(math.ceil(LOCK_FRACTION * len(results)))
+    print("16-APSK from the frequency limit: %d of %d locked within %d symbols of the step, %d symbols with false "
+          "lock" % (len(locked), len(results), LOCK_LIMIT, false))
+    if locked:
+        print("16-APSK from the frequency limit: lock time median %d, slowest %d" %
+              (locked[len(locked) // 2], locked[-1]))
+    if not results:
+        runner.fail("dr22: no trial reached the step")
+        return
+    if false:
+        runner.fail("dr22: %d symbols with both lock bits set outside the bounds" % false, MISSED_LIMIT_START)
+    if len(locked) < needed:
+        runner.fail("dr22: %d of %d trials locked, %d needed" % (len(locked), len(results), needed),
+                    MISSED_LIMIT_START)
+
+
 def main():
     parser = argparse.ArgumentParser(description="carrier-recovery and demapper targets")
-    parser.add_argument("command", choices=["lock", "onset", "slip", "switch", "estimator", "llr", "loss"])
+    parser.add_argument("command", choices=["lock", "onset", "slip", "switch", "estimator", "llr", "loss", "dr22"])
     parser.add_argument("--build", required=True)
     parser.add_argument("--tb", required=True)
     parser.add_argument("--probe", required=True)

@@ -8,7 +8,7 @@ CAR_PY := $(TB_PYTHON) $(CAR_DIR)/pzl_carrier.py --build $(CAR_BUILD) --tb $(CAR
 CAR_DEPS := $(CAR_TB) $(CAR_PROBE) $(CAR_DIR)/pzl_carrier.py $(CAR_DIR)/pzl_truth.py dv/gen/pzl_gen.py
 
 .PHONY: tgt-carrier-build tgt-carrier-loss tgt-carrier-loss-mum1 tgt-carrier-lock tgt-carrier-onset tgt-carrier-all \
-  tgt-lock-short tgt-switch tgt-slip tgt-estimator tgt-llr
+  tgt-lock-short tgt-switch tgt-slip tgt-estimator tgt-llr tgt-dr22
 
 # a private testbench binary, so that long measurements never race a rebuild of build/tb-n8
 $(CAR_TB): $(TB_SOURCES) $(TB_MODEL_SRC) $(wildcard dv/model/*.h) $(TB_DUT_DEPS) $(TB_DUT_F)
@@ -42,6 +42,9 @@ tgt-estimator: $(CAR_DEPS)
 tgt-llr: $(CAR_DEPS)
 	$(CAR_PY) llr
 
+tgt-dr22: $(CAR_DEPS) $(CAR_DIR)/cases/dr22_apsk.json
+	$(CAR_PY) dr22 --seeds 1,2,3,4
+
 # statistical measurements, outside make test
 tgt-carrier-loss: $(CAR_DEPS)
 	$(CAR_PY) loss
@@ -58,7 +61,7 @@ tgt-carrier-onset: $(CAR_DEPS)
 	$(CAR_PY) onset
 
 tgt-carrier-all: tgt-carrier-loss tgt-carrier-lock tgt-carrier-onset tgt-switch tgt-slip \
-  tgt-estimator tgt-llr
+  tgt-estimator tgt-llr tgt-dr22
 
 # implementation loss in steps on the model, outside make test
 LOSS_PROBE := $(CAR_BUILD)/pzl_loss_probe
