@@ -649,6 +649,12 @@ taken off the list.
      - ``missed check: 16-APSK LLR sign errors above the float receiver by
        more than three sigma``, for 16-APSK carriers only. The same excess on
        another modulation is an ordinary failure
+   * - ``tgt-dr22``
+     - ``missed check: lock-time target from the frequency limit, 95% of
+       16-APSK trials locked within 8,000 symbols of the step without false
+       lock``, for too few trials locked in time and for false lock. A
+       carrier whose ``FREQ`` is not at the limit at the step is an ordinary
+       failure
 
 Coverage
 --------
@@ -889,6 +895,31 @@ Every test prints the seed of each scenario it generates.
        constellations) and 0x7FF (two carriers with mu = 1, the top of the
        field). The sign errors of each bit, summed over the carriers of a
        code, must be within the float receiver's limit
+   * - ``tgt-dr22``
+     - ``dr22_apsk``, eight 16-APSK carriers with mu = 1 at roll-off 0.2 and
+       18 dB, seeds 1 to 4 (32 trials). Each carrier has an offset of 0.036
+       cycle per symbol, beyond the limit of 1/32, with the sign alternating
+       over the carriers, and its first 4,500 symbols are spliced from the
+       same scenario at 30 dB so that the frequency detector reaches the
+       limit. The model on the stream without a step gives the symbols from
+       5,000 to 7,000 after which ``FREQ`` has been within ``2^-13`` cycle
+       per symbol of the limit for 8 symbols, and the offset steps to 0.01
+       of the opposite sign at the first of them. A carrier whose ``FREQ``
+       at the step, in the model on the stream with the step, is further
+       than ``2^-12`` from the limit moves to its next such symbol, and at
+       the step every carrier must be within ``2^-12``, so the detector sees
+       14.85 +- 0.09 degrees per symbol. ``CSTATUS`` read before the first
+       step must show acquisition without carrier lock. From the step, 95%
+       of the trials must lock within 8,000 symbols by the lock criterion
+       above, without false lock anywhere in the run
+
+``tgt-dr22`` runs at 18 dB, the Es/N0 of the 16-APSK row of the closed-loop
+reference in :doc:`datapath`, and not at the 14 dB of ``tgt-switch``. In a
+run of the model on the same carriers at 14 dB, started with ``FREQ`` at 0
+and an offset of 0.01, only 7 of 16 locked within 8,000 symbols, so a miss
+there would not point at the frequency limit. At 18 dB all 16 locked, the
+slowest at 4,435 symbols. The scenario with the offset at 0.01 from the
+start is not part of the test.
 
 ``RING`` codes below 0x100 put the outer ring inside the inner one and 0x000
 collapses the outer ring onto the origin, so no code at the bottom of the
@@ -955,6 +986,11 @@ model in every beat and readback.
    * - LLRs, ``llr_apsk``
      - ``tgt-llr``
      - Missed, see the table below
+   * - 16-APSK from the frequency limit
+     - ``tgt-dr22``
+     - Missed. 24 of 32 trials lock within 8,000 symbols of the step
+       (median 5,846, slowest 7,892), and the other eight first show lock
+       8,112 to 11,164 symbols after it. No symbol is a false lock
 
 .. list-table:: 16-APSK sign errors at 18 dB, summed per ``RING`` code, ``tgt-llr``
    :header-rows: 1
