@@ -340,10 +340,10 @@ no data corruption, hang or overflow.
      - Medium
      - None yet. Listed in the known issues. A limit of 1/64 turn per
        symbol, or one that depends on the modulation, is the proposed fix.
-     - ``tgt-dr22`` (18 dB, ``FREQ`` within ``2^-12`` of the limit at the
-       step, 32 trials). Missed: 24 trials lock within 8,000 symbols of the
-       step and the other eight first show lock 8,112 to 11,164 symbols
-       after it, without false lock.
+     - ``tgt-dr22`` (18 dB, ``FREQ`` within ``2^-12`` cycle per symbol of
+       the limit at the step, 32 trials). Missed: 24 trials lock within
+       8,000 symbols of the step and the other eight first show lock 8,112
+       to 11,164 symbols after it, without false lock.
    * - DR-23
      - The lock fall bound after a slip is statistical. At 2L symbols the
        metric is about 3.5 standard deviations below the ``OFF`` threshold,

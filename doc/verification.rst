@@ -908,7 +908,7 @@ Every test prints the seed of each scenario it generates.
        at the step, in the model on the stream with the step, is further
        than ``2^-12`` from the limit moves to its next such symbol, and at
        the step every carrier must be within ``2^-12``, so the detector sees
-       14.85 +- 0.09 degrees per symbol. ``CSTATUS`` read before the first
+       14.76 to 14.94 degrees per symbol. ``CSTATUS`` read before the first
        step must show acquisition without carrier lock. From the step, 95%
        of the trials must lock within 8,000 symbols by the lock criterion
        above, without false lock anywhere in the run
