@@ -352,8 +352,9 @@ self-test runs as two processes in parallel, split with its ``--only`` and
 ``--except`` options. One runs the acquisition check (``pull_in``, about 36 s
 of processor time under memcheck) and ``zero_carrier``, and the other runs
 the rest of the self-test and then the stream. The whole run costs about
-105 s of processor time, and it took 118 s at a load average of 12 on
-8 cores. A missing ``valgrind`` fails the test.
+105 s of processor time. It took 118 s at a load average of 12 on 8 cores,
+and 244 s at a load average of 16 with another test beside it. A missing
+``valgrind`` fails the test.
 
 Stimulus generator
 ------------------
