@@ -1,5 +1,7 @@
 module pzl_ctx_egress #(
-    parameter NUM_CARRIERS = 32
+    parameter NUM_CARRIERS = 32,
+    parameter FIFO_DEPTH   = 16,
+    parameter SEQ_WIDTH    = 16
 ) (
     input  wire                            clk,
     input  wire                            rst_n,
@@ -29,10 +31,14 @@ module pzl_ctx_egress #(
   `include "pzl_defs.vh"
   `include "pzl_ctx_defs.vh"
 
-  localparam SLOT_W   = $clog2(NUM_CARRIERS);
-  localparam ADDR_W   = SLOT_W + PZL_FIFO_AW;
-  localparam RAM_DEPTH = NUM_CARRIERS * PZL_FIFO_DEPTH;
-  localparam [PZL_CTX_COUNT_W-1:0] COUNT_FULL = PZL_FIFO_DEPTH;
+  // fifo depth must be a power of two, the pointers wrap
+  localparam SLOT_W    = $clog2(NUM_CARRIERS);
+  localparam FIFO_AW   = $clog2(FIFO_DEPTH);
+  localparam COUNT_W   = FIFO_AW + 1;
+  localparam FIFO_W    = 1 + SEQ_WIDTH + PZL_CTX_TOKEN_W;
+  localparam ADDR_W    = SLOT_W + FIFO_AW;
+  localparam RAM_DEPTH = NUM_CARRIERS * FIFO_DEPTH;
+  localparam [COUNT_W-1:0] COUNT_FULL = FIFO_DEPTH;
 
   // input register
   reg                       valid_s0;
@@ -62,22 +68,22 @@ module pzl_ctx_egress #(
   end
 
   // per-carrier fifo state read in parallel or by the arbiter's grant
-  wire [PZL_CTX_COUNT_W*NUM_CARRIERS-1:0] count_flat;
-  wire [PZL_FIFO_AW*NUM_CARRIERS-1:0]     read_pointer_flat;
+  wire [COUNT_W*NUM_CARRIERS-1:0] count_flat;
+  wire [FIFO_AW*NUM_CARRIERS-1:0] read_pointer_flat;
   wire [NUM_CARRIERS-1:0]                 fifo_request;
   wire [NUM_CARRIERS-1:0]                 grant;
   wire [SLOT_W-1:0]                       grant_index;
 
   // write word of each carrier, read as the symbol arrives and written back at the fifo write
-  localparam WORD_W = 1 + PZL_SEQ_W + PZL_FIFO_AW;
+  localparam WORD_W = 1 + SEQ_WIDTH + FIFO_AW;
 
   reg  [NUM_CARRIERS-1:0]    word_valid_q;
   wire [WORD_W-1:0]          word_stored_s0;
   wire [WORD_W-1:0]          word_s0;
   wire [WORD_W-1:0]          word_next_s0;
   wire                       drop_flag_s0;
-  wire [PZL_SEQ_W-1:0]       sequence_s0;
-  wire [PZL_FIFO_AW-1:0]     write_pointer_s0;
+  wire [SEQ_WIDTH-1:0]     sequence_s0;
+  wire [FIFO_AW-1:0]       write_pointer_s0;
 
   pzl_ram_1r1w #(
       .WIDTH(WORD_W),
@@ -105,14 +111,14 @@ module pzl_ctx_egress #(
   end
 
   // write stage
-  wire [PZL_CTX_COUNT_W-1:0] write_count_s0;
+  wire [COUNT_W-1:0]       write_count_s0;
   wire                       full_s0;
   wire                       store_s0;
   wire                       drop_s0;
   wire [ADDR_W-1:0]          write_address_s0;
-  wire [PZL_FIFO_W-1:0]      write_data_s0;
+  wire [FIFO_W-1:0]        write_data_s0;
 
-  assign write_count_s0   = count_flat[PZL_CTX_COUNT_W*slot_s0 +: PZL_CTX_COUNT_W];
+  assign write_count_s0   = count_flat[COUNT_W*slot_s0 +: COUNT_W];
   assign full_s0          = write_count_s0 == COUNT_FULL;
   assign store_s0         = valid_s0 && !full_s0;
   assign drop_s0          = valid_s0 && full_s0;
@@ -135,12 +141,12 @@ module pzl_ctx_egress #(
   wire                   queue_room;
   wire                   issue;
   wire [ADDR_W-1:0]      read_address;
-  wire [PZL_FIFO_W-1:0]  read_data_s1;
+  wire [FIFO_W-1:0]     read_data_s1;
 
   assign queue_room   = !queue_valid[PZL_CTX_QUEUE_DEPTH-1]
                         && !(queue_valid[PZL_CTX_QUEUE_DEPTH-2] && inflight_s1);
   assign issue        = queue_room && (|fifo_request);
-  assign read_address = {grant_index, read_pointer_flat[PZL_FIFO_AW*grant_index +: PZL_FIFO_AW]};
+  assign read_address = {grant_index, read_pointer_flat[FIFO_AW*grant_index +: FIFO_AW]};
 
   pzl_rr_arbiter #(
       .WIDTH(NUM_CARRIERS)
@@ -154,7 +160,7 @@ module pzl_ctx_egress #(
   );
 
   pzl_ram_1r1w #(
-      .WIDTH(PZL_FIFO_W),
+      .WIDTH(FIFO_W),
       .DEPTH(RAM_DEPTH)
   ) u_fifo_ram (
       .clk    (clk),
@@ -173,8 +179,8 @@ module pzl_ctx_egress #(
       wire                       write_this;
       wire                       store_this;
       wire                       read_this;
-      reg  [PZL_CTX_COUNT_W-1:0] count_q;
-      reg  [PZL_FIFO_AW-1:0]     read_pointer_q;
+      reg  [COUNT_W-1:0] count_q;
+      reg  [FIFO_AW-1:0] read_pointer_q;
 
       assign write_this = valid_s0 && (slot_s0 == c);
       assign store_this = write_this && !full_s0;
@@ -182,8 +188,8 @@ module pzl_ctx_egress #(
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          count_q         <= {PZL_CTX_COUNT_W{1'b0}};
-          read_pointer_q  <= {PZL_FIFO_AW{1'b0}};
+          count_q        <= {COUNT_W{1'b0}};
+          read_pointer_q <= {FIFO_AW{1'b0}};
         end else begin
           if (store_this && !read_this) begin
             count_q <= count_q + 1'b1;
@@ -196,10 +202,10 @@ module pzl_ctx_egress #(
         end
       end
 
-      assign fifo_request[c] = count_q != {PZL_CTX_COUNT_W{1'b0}};
+      assign fifo_request[c] = count_q != {COUNT_W{1'b0}};
 
-      assign count_flat[PZL_CTX_COUNT_W*c +: PZL_CTX_COUNT_W] = count_q;
-      assign read_pointer_flat[PZL_FIFO_AW*c +: PZL_FIFO_AW]  = read_pointer_q;
+      assign count_flat[COUNT_W*c +: COUNT_W] = count_q;
+      assign read_pointer_flat[FIFO_AW*c +: FIFO_AW] = read_pointer_q;
     end
   endgenerate
 
@@ -217,7 +223,7 @@ module pzl_ctx_egress #(
 
   // output queue, entry 0 drives m_axis
   localparam DEPTH = PZL_CTX_QUEUE_DEPTH;
-  localparam ENTRY_W = PZL_CTX_ENTRY_W;
+  localparam ENTRY_W = PZL_BEAT_CARRIER_W + FIFO_W;
 
   wire [ENTRY_W-1:0]       arriving_entry;
   wire                     pop;
@@ -225,6 +231,8 @@ module pzl_ctx_egress #(
   wire [DEPTH-1:0]         shifted_valid;
   wire [DEPTH-1:0]         place;
   wire [ENTRY_W-1:0]       head_entry;
+  wire [SEQ_WIDTH-1:0]     head_seq;
+  wire [PZL_SEQ_W-1:0]     beat_seq;
 
   assign arriving_entry = {{(PZL_BEAT_CARRIER_W-SLOT_W){1'b0}}, inflight_carrier_s1, read_data_s1};
   assign pop            = queue_valid[0] && m_axis_tready;
@@ -266,11 +274,24 @@ module pzl_ctx_egress #(
     end
   endgenerate
 
-  assign head_entry    = queue_data[ENTRY_W-1:0];
+  assign head_entry = queue_data[ENTRY_W-1:0];
+  assign head_seq   = head_entry[PZL_CTX_TOKEN_W +: SEQ_WIDTH];
+
+  // a narrower sequence number is zero-extended into the beat's SEQ field
+  generate
+    if (SEQ_WIDTH < PZL_SEQ_W) begin : g_seq_extend
+      assign beat_seq = {{(PZL_SEQ_W-SEQ_WIDTH){1'b0}}, head_seq};
+    end else begin : g_seq_full
+      assign beat_seq = head_seq;
+    end
+  endgenerate
+
   assign m_axis_tvalid = queue_valid[0];
   assign m_axis_tdata  = {{(PZL_BEAT_W-PZL_BEAT_CARRIER_LSB-PZL_BEAT_CARRIER_W){1'b0}},
-                          head_entry[ENTRY_W-1:PZL_FIFO_W],
-                          {(PZL_BEAT_CARRIER_LSB-PZL_FIFO_W){1'b0}},
-                          head_entry[PZL_FIFO_W-1:0]};
+                          head_entry[ENTRY_W-1:FIFO_W],
+                          {(PZL_BEAT_CARRIER_LSB-PZL_BEAT_DROP_BIT-1){1'b0}},
+                          head_entry[FIFO_W-1],
+                          beat_seq,
+                          head_entry[PZL_CTX_TOKEN_W-1:0]};
 
 endmodule
