@@ -214,6 +214,16 @@ therefore sees the sequence number rise by one between consecutive beats of a
 carrier, except after a drop, where ``DROP`` is set and the difference is the
 number of dropped symbols plus one. Input is never stalled.
 
+The difference of two beats' ``SEQ`` is taken modulo 65,536, so it gives the
+number of symbols dropped between two stored symbols of a carrier exactly
+for up to 65,535 drops. With ``DROP`` set, a difference ``d`` means
+``(d - 1) mod 65536`` dropped symbols, and ``d`` = 0 (the same ``SEQ`` as the
+previous beat) means 65,535. After 65,536 or more drops between two stored
+symbols the sink sees only their number modulo 65,536, for example a
+difference of 1 with ``DROP`` set after exactly 65,536 drops. The carrier's
+``DROPS`` counter counts every drop independently of ``SEQ`` and saturates
+at 65,535.
+
 The content of every symbol depends only on its own carrier's input and
 configuration. The order of beats of one carrier is the order of its
 symbols. The interleaving of carriers at the output is round-robin over the

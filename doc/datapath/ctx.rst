@@ -315,6 +315,16 @@ The 16 entries of carrier ``c`` are words ``16 c`` to ``16 c + 15`` of one
 ``pzl_ram_1r1w`` of ``16 N`` words by 49 bits, addressed by the carrier's
 write and read pointers.
 
+The FIFO depth and the width of the sequence counter are the parameters
+``FIFO_DEPTH`` and ``SEQ_WIDTH`` of ``pzl_ctx_egress``. ``pzl_ctx`` leaves
+both at their defaults, which are the product values above (16 and 16), and
+the formal proof of the egress sets them lower (see :doc:`../verification`).
+``FIFO_DEPTH`` must be a power of two, because the pointers wrap by
+truncation. The counts, pointers, write word and FIFO word take their widths
+from the two parameters. A sequence number narrower than 16 bits is stored
+narrower and zero-extended into ``SEQ`` of the beat, so the beat format does
+not change.
+
 The sequence number, the write pointer and the drop flag of a carrier are
 written only by its symbols, so they form one 21-bit write word per carrier
 in a second ``pzl_ram_1r1w`` (``u_write_word``, drop flag in bit 20, sequence

@@ -451,32 +451,55 @@ bind pzl_mf pzl_formal_mf_props #(
 );
 
 module pzl_formal_egress_props #(
-    parameter NUM_CARRIERS = 32
+    parameter NUM_CARRIERS = 32,
+    parameter FIFO_DEPTH   = 16,
+    parameter SEQ_WIDTH    = 16
 ) (
-    input wire                            clk,
-    input wire                            rst_n,
-    input wire                            dmp_valid,
-    input wire [$clog2(NUM_CARRIERS)-1:0] dmp_slot,
-    input wire                            drop_valid,
-    input wire [$clog2(NUM_CARRIERS)-1:0] drop_slot,
-    input wire                            m_axis_tvalid,
-    input wire                            m_axis_tready,
-    input wire [                    63:0] m_axis_tdata
+    input wire                                                  clk,
+    input wire                                                  rst_n,
+    input wire                                                  dmp_valid,
+    input wire [                      $clog2(NUM_CARRIERS)-1:0] dmp_slot,
+    input wire                                                  drop_valid,
+    input wire [                      $clog2(NUM_CARRIERS)-1:0] drop_slot,
+    input wire                                                  fifo_write,
+    input wire [$clog2(NUM_CARRIERS)+$clog2(FIFO_DEPTH)-1:0]    fifo_write_address,
+    input wire [                             SEQ_WIDTH+32:0]    fifo_write_data,
+    input wire                                                  fifo_read,
+    input wire [$clog2(NUM_CARRIERS)+$clog2(FIFO_DEPTH)-1:0]    fifo_read_address,
+    input wire                                                  m_axis_tvalid,
+    input wire                                                  m_axis_tready,
+    input wire [                                          63:0] m_axis_tdata
 );
 
   `include "pzl_defs.vh"
 
   localparam SLOT_W = $clog2(NUM_CARRIERS);
+  localparam FIFO_AW = $clog2(FIFO_DEPTH);
+  localparam COUNT_W = FIFO_AW + 1;
+  localparam [COUNT_W-1:0] COUNT_FULL = FIFO_DEPTH;
 
-  wire              beat = m_axis_tvalid && m_axis_tready;
-  wire [SLOT_W-1:0] beat_carrier = m_axis_tdata[PZL_BEAT_CARRIER_LSB+:SLOT_W];
-  wire [      15:0] beat_seq = m_axis_tdata[PZL_BEAT_SEQ_LSB+:PZL_SEQ_W];
+  wire                 beat = m_axis_tvalid && m_axis_tready;
+  wire [   SLOT_W-1:0] beat_carrier = m_axis_tdata[PZL_BEAT_CARRIER_LSB+:SLOT_W];
+  wire [SEQ_WIDTH-1:0] beat_seq = m_axis_tdata[PZL_BEAT_SEQ_LSB+:SEQ_WIDTH];
+  wire [   SLOT_W-1:0] write_carrier = fifo_write_address[FIFO_AW+:SLOT_W];
+  wire [  FIFO_AW-1:0] write_row = fifo_write_address[FIFO_AW-1:0];
+  wire [SEQ_WIDTH-1:0] write_seq = fifo_write_data[32+:SEQ_WIDTH];
+  wire                 write_drop = fifo_write_data[SEQ_WIDTH+32];
+  wire [   SLOT_W-1:0] read_carrier = fifo_read_address[FIFO_AW+:SLOT_W];
+  wire [  FIFO_AW-1:0] read_row = fifo_read_address[FIFO_AW-1:0];
 
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
-    logic [15:0] written;
-    logic [15:0] next_out;
-    logic [15:0] lost_seen;
-    logic [15:0] drops;
+    logic [SEQ_WIDTH-1:0] written;
+    logic [SEQ_WIDTH-1:0] next_out;
+    logic [SEQ_WIDTH-1:0] lost_seen;
+    logic [SEQ_WIDTH-1:0] drops;
+    logic [  COUNT_W-1:0] stores;
+    logic [  COUNT_W-1:0] fetches;
+    logic                 dropped;
+
+    wire drop_here = drop_valid && drop_slot == SLOT_W'(c);
+    wire write_here = fifo_write && write_carrier == SLOT_W'(c);
+    wire read_here = fifo_read && read_carrier == SLOT_W'(c);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -484,9 +507,16 @@ module pzl_formal_egress_props #(
         next_out  <= '0;
         lost_seen <= '0;
         drops     <= '0;
+        stores    <= '0;
+        fetches   <= '0;
+        dropped   <= 1'b0;
       end else begin
         if (dmp_valid && dmp_slot == SLOT_W'(c)) written <= written + 1'b1;
-        if (drop_valid && drop_slot == SLOT_W'(c)) drops <= drops + 1'b1;
+        if (drop_here) drops <= drops + 1'b1;
+        if (write_here) stores <= stores + 1'b1;
+        if (read_here) fetches <= fetches + 1'b1;
+        if (drop_here) dropped <= 1'b1;
+        else if (write_here) dropped <= 1'b0;
         if (beat && beat_carrier == SLOT_W'(c)) begin
           next_out  <= beat_seq + 1'b1;
           lost_seen <= lost_seen + (beat_seq - next_out);
@@ -497,23 +527,47 @@ module pzl_formal_egress_props #(
     // every symbol skipped at the sink was reported as a drop, and no more than were written
     pzl_formal_drop_events :
     assert property (@(posedge clk) disable iff (!rst_n)
-        16'(drops - lost_seen) <= 16'(written - next_out));
+        SEQ_WIDTH'(drops - lost_seen) <= SEQ_WIDTH'(written - next_out));
+
+    // a stored symbol carries the number of symbols of its carrier written before it
+    pzl_formal_egress_numbering :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        write_here |-> write_seq == SEQ_WIDTH'(written - 1'b1));
+
+    pzl_formal_egress_drop_mark :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        write_here |-> write_drop == dropped);
+
+    pzl_formal_egress_no_overwrite :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        write_here |-> COUNT_W'(stores - fetches) < COUNT_FULL && write_row == stores[FIFO_AW-1:0]);
+
+    pzl_formal_egress_no_overread :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_here |-> fetches != stores && read_row == fetches[FIFO_AW-1:0]);
   end
 
 endmodule
 
 bind pzl_ctx_egress pzl_formal_egress_props #(
-    .NUM_CARRIERS(NUM_CARRIERS)
+    .NUM_CARRIERS(NUM_CARRIERS),
+    .FIFO_DEPTH  (FIFO_DEPTH),
+    .SEQ_WIDTH   (SEQ_WIDTH)
 ) u_pzl_formal_egress_props (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .dmp_valid    (dmp_valid),
-    .dmp_slot     (dmp_slot),
-    .drop_valid   (ctx_drop_valid),
-    .drop_slot    (ctx_drop_slot),
-    .m_axis_tvalid(m_axis_tvalid),
-    .m_axis_tready(m_axis_tready),
-    .m_axis_tdata (m_axis_tdata)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .dmp_valid         (dmp_valid),
+    .dmp_slot          (dmp_slot),
+    .drop_valid        (ctx_drop_valid),
+    .drop_slot         (ctx_drop_slot),
+    .fifo_write        (u_fifo_ram.wr_en),
+    .fifo_write_address(u_fifo_ram.wr_addr),
+    .fifo_write_data   (u_fifo_ram.wr_data),
+    .fifo_read         (u_fifo_ram.rd_en),
+    .fifo_read_address (u_fifo_ram.rd_addr),
+    .m_axis_tvalid     (m_axis_tvalid),
+    .m_axis_tready     (m_axis_tready),
+    .m_axis_tdata      (m_axis_tdata)
 );
 
 module pzl_formal_rmw_props #(

@@ -7,28 +7,22 @@ FORMAL_ISO_TASKS := beats config cover
 FORMAL_COMMIT_TASKS := commit_drain_cover shadow commit commit_cover shadow_cover
 FORMAL_SPACING_TASKS := ingress mf ingress_cover mf_cover
 FORMAL_RMW_TASKS := interp cpr demap interp_cover cpr_cover demap_cover
-# the egress induction does not close and its cover does not reach a full fifo in the time-out
-FORMAL_OPEN_RUNS := egress-fifo egress-no_drop egress-content egress-fifo_cover
+FORMAL_EGRESS_TASKS := fifo no_drop content cover
 FORMAL_RUNS := cone $(addprefix commit-,$(FORMAL_COMMIT_TASKS)) \
                $(addprefix spacing-,$(FORMAL_SPACING_TASKS)) $(addprefix rmw-,$(FORMAL_RMW_TASKS)) \
-               $(addprefix ctx-,$(FORMAL_CTX_TASKS)) $(addprefix iso-,$(FORMAL_ISO_TASKS))
+               $(addprefix ctx-,$(FORMAL_CTX_TASKS)) $(addprefix iso-,$(FORMAL_ISO_TASKS)) \
+               $(addprefix egress-,$(FORMAL_EGRESS_TASKS))
 
 # inputs allowed in the cone of the output beats of pzl_ctx
 FORMAL_BEAT_INPUTS := clk rst_n m_axis_tready dmp_valid dmp_slot dmp_llr dmp_hard dmp_mod dmp_tlock dmp_clock
 
-.PHONY: formal formal-open formal-clean formal-cone
+.PHONY: formal formal-clean formal-cone
 
 formal:
 	@rm -rf $(FORMAL_DIR)
 	@mkdir -p $(FORMAL_DIR)
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_RUNS)) || true
 	@sh dv/formal/pzl_formal_report.sh $(FORMAL_DIR) $(SBY) $(FORMAL_RUNS)
-
-formal-open:
-	@rm -rf $(addprefix $(FORMAL_DIR)/,$(FORMAL_OPEN_RUNS))
-	@mkdir -p $(FORMAL_DIR)
-	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_OPEN_RUNS)) || true
-	@sh dv/formal/pzl_formal_report.sh $(FORMAL_DIR) $(SBY) $(FORMAL_OPEN_RUNS)
 
 # the quiet-bus proofs rely on the beats not depending on the bus
 FORMAL_CONE_READ = read_slang --no-synthesis-define -f rtl/pzl_demod.f $(TECH_FILES) -G NUM_CARRIERS=8 --top pzl_ctx

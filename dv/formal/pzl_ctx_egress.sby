@@ -2,26 +2,29 @@
 fifo prove
 no_drop prove
 content prove
-fifo_cover cover
+cover covers
+wrap_cover covers
 
 [options]
 prove: mode prove
-cover: mode cover
+covers: mode cover
 multiclock on
 prove: depth 4
-fifo_cover: depth 100
+cover: depth 40
+wrap_cover: depth 50
 timeout 600
 
 [engines]
 prove: smtbmc bitwuzla
-cover: smtbmc yices
+covers: smtbmc yices
 
 [script]
 read_verilog -formal pzl_formal_clock.v
 fifo: read_slang -D CHECK_FIFO -f pzl_formal_egress.f
 no_drop: read_slang -D CHECK_NO_DROP -f pzl_formal_egress.f
 content: read_slang -D CHECK_CONTENT -f pzl_formal_egress.f
-fifo_cover: read_slang -D COVER -f pzl_formal_egress.f
+cover: read_slang -D COVER -f pzl_formal_egress.f
+wrap_cover: read_slang -D COVER_WRAP -f pzl_formal_egress.f
 prep -top pzl_formal_egress
 techmap t:$shiftx t:$bmux t:$demux
 opt -fast

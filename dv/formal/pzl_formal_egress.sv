@@ -1,27 +1,35 @@
-module pzl_formal_egress (
-    input wire        sink_ready,
-    input wire        token_valid,
-    input wire [ 2:0] token_slot,
-    input wire        token_apply,
-    input wire [31:0] token_data,
-    input wire        track_carrier_in,
-    input wire [15:0] track_seq_in,
-    input wire        backpressure_in
+module pzl_formal_egress #(
+    parameter NUM_CARRIERS = 8,
+    parameter FIFO_DEPTH   = 2,
+    parameter SEQ_WIDTH    = 3
+) (
+    input wire                            sink_ready,
+    input wire                            token_valid,
+    input wire [$clog2(NUM_CARRIERS)-1:0] token_slot,
+    input wire                            token_apply,
+    input wire [                    31:0] token_data,
+    input wire                            track_carrier_in,
+    input wire [           SEQ_WIDTH-1:0] track_seq_in,
+    input wire                            backpressure_in
 );
 
   `include "pzl_defs.vh"
   `include "pzl_ctx_defs.vh"
 
-  localparam NUM_CARRIERS = 8;
-  localparam SLOT_W = 3;
+  localparam SLOT_W = $clog2(NUM_CARRIERS);
   localparam LIVE = 2;
   localparam DEPTH = PZL_CTX_QUEUE_DEPTH;
-  localparam ENTRY_W = PZL_CTX_ENTRY_W;
-  localparam WORD_W = 1 + PZL_SEQ_W + PZL_FIFO_AW;
-  localparam [PZL_CTX_COUNT_W-1:0] COUNT_FULL = PZL_FIFO_DEPTH;
+  localparam FIFO_AW = $clog2(FIFO_DEPTH);
+  localparam COUNT_W = FIFO_AW + 1;
+  localparam FIFO_W = 1 + SEQ_WIDTH + PZL_CTX_TOKEN_W;
+  localparam ENTRY_W = PZL_BEAT_CARRIER_W + FIFO_W;
+  localparam WORD_W = 1 + SEQ_WIDTH + FIFO_AW;
+  localparam SEQ_LSB = PZL_CTX_TOKEN_W;
+  localparam [COUNT_W-1:0] COUNT_FULL = FIFO_DEPTH;
 
-  // symbols of one carrier written and not delivered, kept below the sequence range
-  localparam [15:0] OPEN_LIMIT = 16'hff00;
+  // symbols of one carrier written and not delivered, kept inside the sequence range
+  localparam [SEQ_WIDTH-1:0] OPEN_LIMIT = {SEQ_WIDTH{1'b1}};
+  localparam [SEQ_WIDTH-1:0] SEQ_LAST = {SEQ_WIDTH{1'b1}};
 
   wire clk;
 
@@ -34,13 +42,13 @@ module pzl_formal_egress (
   always @(posedge clk) rst_n <= 1'b1;
 
   // chosen once
-  reg        started = 1'b0;
-  reg        track_carrier_q;
-  reg [15:0] track_seq_q;
-  reg        backpressure_q;
-  wire       track_carrier = started ? track_carrier_q : track_carrier_in;
-  wire [15:0] track_seq = started ? track_seq_q : track_seq_in;
-  wire       backpressure = started ? backpressure_q : backpressure_in;
+  reg                 started = 1'b0;
+  reg                 track_carrier_q;
+  reg [SEQ_WIDTH-1:0] track_seq_q;
+  reg                 backpressure_q;
+  wire                track_carrier = started ? track_carrier_q : track_carrier_in;
+  wire [SEQ_WIDTH-1:0] track_seq = started ? track_seq_q : track_seq_in;
+  wire                backpressure = started ? backpressure_q : backpressure_in;
 
   always @(posedge clk) begin
     started         <= 1'b1;
@@ -70,7 +78,9 @@ module pzl_formal_egress (
   wire [SLOT_W-1:0] drop_slot;
 
   pzl_ctx_egress #(
-      .NUM_CARRIERS(NUM_CARRIERS)
+      .NUM_CARRIERS(NUM_CARRIERS),
+      .FIFO_DEPTH  (FIFO_DEPTH),
+      .SEQ_WIDTH   (SEQ_WIDTH)
   ) u_egress (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -92,35 +102,62 @@ module pzl_formal_egress (
   );
 
   // beat fields
-  wire [SLOT_W-1:0] beat_carrier = m_axis_tdata[PZL_BEAT_CARRIER_LSB+:SLOT_W];
-  wire [      15:0] beat_seq = m_axis_tdata[PZL_BEAT_SEQ_LSB+:PZL_SEQ_W];
-  wire              beat_drop = m_axis_tdata[PZL_BEAT_DROP_BIT];
-  wire              beat = m_axis_tvalid && m_axis_tready;
+  wire [   SLOT_W-1:0] beat_carrier = m_axis_tdata[PZL_BEAT_CARRIER_LSB+:SLOT_W];
+  wire [SEQ_WIDTH-1:0] beat_seq = m_axis_tdata[PZL_BEAT_SEQ_LSB+:SEQ_WIDTH];
+  wire [    PZL_SEQ_W-1:0] beat_seq_field = m_axis_tdata[PZL_BEAT_SEQ_LSB+:PZL_SEQ_W];
+  wire                 beat_drop = m_axis_tdata[PZL_BEAT_DROP_BIT];
+  wire                 beat = m_axis_tvalid && m_axis_tready;
+
+  // fifo ports
+  wire              store = u_egress.u_fifo_ram.wr_en;
+  wire [SLOT_W-1:0] store_carrier = u_egress.u_fifo_ram.wr_addr[FIFO_AW+:SLOT_W];
+  wire [FIFO_AW-1:0] store_row = u_egress.u_fifo_ram.wr_addr[FIFO_AW-1:0];
+  wire [ FIFO_W-1:0] store_data = u_egress.u_fifo_ram.wr_data;
+  wire [SEQ_WIDTH-1:0] store_seq = store_data[SEQ_LSB+:SEQ_WIDTH];
+  wire              store_drop = store_data[FIFO_W-1];
+  wire              fetch = u_egress.u_fifo_ram.rd_en;
+  wire [SLOT_W-1:0] fetch_carrier = u_egress.u_fifo_ram.rd_addr[FIFO_AW+:SLOT_W];
+  wire [FIFO_AW-1:0] fetch_row = u_egress.u_fifo_ram.rd_addr[FIFO_AW-1:0];
 
   // per-carrier model
-  reg  [      15:0] written       [LIVE];
-  reg  [      15:0] next_out      [LIVE];
-  reg  [      15:0] lost_seen     [LIVE];
-  reg  [      15:0] drops         [LIVE];
-  reg               tracked_seen = 1'b0;
-  reg  [      31:0] tracked_data;
+  reg  [SEQ_WIDTH-1:0] written       [LIVE];
+  reg  [SEQ_WIDTH-1:0] next_out      [LIVE];
+  reg  [SEQ_WIDTH-1:0] lost_seen     [LIVE];
+  reg  [SEQ_WIDTH-1:0] drops         [LIVE];
+  reg  [  COUNT_W-1:0] stores        [LIVE];
+  reg  [  COUNT_W-1:0] fetches       [LIVE];
+  reg                  dropped       [LIVE];
+  reg                  wrapped       [LIVE];
+  reg                  tracked_seen = 1'b0;
+  reg  [         31:0] tracked_data;
 
   initial begin
     for (int c = 0; c < LIVE; c++) begin
-      written[c]   = 16'd0;
-      next_out[c]  = 16'd0;
-      lost_seen[c] = 16'd0;
-      drops[c]     = 16'd0;
+      written[c]   = '0;
+      next_out[c]  = '0;
+      lost_seen[c] = '0;
+      drops[c]     = '0;
+      stores[c]    = '0;
+      fetches[c]   = '0;
+      dropped[c]   = 1'b0;
+      wrapped[c]   = 1'b0;
     end
   end
 
   for (genvar c = 0; c < LIVE; c++) begin : g_model
     wire token = dmp_valid && dmp_slot == SLOT_W'(c);
+    wire drop_here = drop_valid && drop_slot == SLOT_W'(c);
+    wire store_here = store && store_carrier == SLOT_W'(c);
 
     always @(posedge clk) begin
       if (checking) begin
         if (token) written[c] <= written[c] + 1'b1;
-        if (drop_valid && drop_slot == SLOT_W'(c)) drops[c] <= drops[c] + 1'b1;
+        if (token && written[c] == SEQ_LAST) wrapped[c] <= 1'b1;
+        if (drop_here) drops[c] <= drops[c] + 1'b1;
+        if (store_here) stores[c] <= stores[c] + 1'b1;
+        if (fetch && fetch_carrier == SLOT_W'(c)) fetches[c] <= fetches[c] + 1'b1;
+        if (drop_here) dropped[c] <= 1'b1;
+        else if (store_here) dropped[c] <= 1'b0;
         if (beat && beat_carrier == SLOT_W'(c)) begin
           next_out[c]  <= beat_seq + 1'b1;
           lost_seen[c] <= lost_seen[c] + (beat_seq - next_out[c]);
@@ -153,16 +190,30 @@ module pzl_formal_egress (
   always @* begin
     // the write word is read as a symbol arrives and written back one cycle later
     if (dmp_valid && last_valid) assume (dmp_slot != last_slot);
-    if (dmp_valid) assume (dmp_slot < SLOT_W'(LIVE));
+    if (dmp_valid) assume (dmp_slot < LIVE);
     for (int c = 0; c < LIVE; c++) begin
-      assume (written[c] - next_out[c] <= OPEN_LIMIT);
+      if (dmp_valid && dmp_slot == SLOT_W'(c)) assume (written[c] - next_out[c] != OPEN_LIMIT);
     end
+`ifdef COVER
+    // the covers need no payload, which shortens the search
+    assume (token_data == '0 && !token_apply);
+`endif
+`ifdef COVER_WRAP
+    // a wrap needs one carrier and no backpressure
+    assume (token_data == '0 && !token_apply && token_slot == '0 && sink_ready);
+`endif
   end
 
   // properties, named as their concurrent forms in pzl_formal_props
-  wire [15:0] beat_next = next_out[beat_carrier[0]];
-  wire [15:0] beat_written = written[beat_carrier[0]];
-  wire        tracked_beat = beat && beat_carrier == SLOT_W'(track_carrier) && beat_seq == track_seq;
+  wire [SEQ_WIDTH-1:0] beat_next = next_out[beat_carrier[0]];
+  wire [SEQ_WIDTH-1:0] beat_written = written[beat_carrier[0]];
+  wire                 tracked_beat = beat && beat_carrier == SLOT_W'(track_carrier) && beat_seq == track_seq;
+  wire [SEQ_WIDTH-1:0] store_written = written[store_carrier[0]];
+  wire                 store_dropped = dropped[store_carrier[0]];
+  wire [  COUNT_W-1:0] store_stores = stores[store_carrier[0]];
+  wire [  COUNT_W-1:0] store_fetches = fetches[store_carrier[0]];
+  wire [  COUNT_W-1:0] fetch_stores = stores[fetch_carrier[0]];
+  wire [  COUNT_W-1:0] fetch_fetches = fetches[fetch_carrier[0]];
 
 `ifdef CHECK_FIFO
   always @* begin
@@ -171,7 +222,8 @@ module pzl_formal_egress (
 
   always @* begin
     if (checking && m_axis_tvalid) begin
-      pzl_formal_fifo_read: assert (beat_carrier < SLOT_W'(LIVE) && beat_seq - beat_next < beat_written - beat_next);
+      pzl_formal_fifo_read: assert (beat_carrier < LIVE && beat_seq_field == PZL_SEQ_W'(beat_seq)
+                                    && beat_seq - beat_next < beat_written - beat_next);
     end
   end
 
@@ -184,6 +236,22 @@ module pzl_formal_egress (
       if (checking) begin
         pzl_formal_drop_events: assert (drops[c] - lost_seen[c] <= written[c] - next_out[c]);
       end
+    end
+  end
+
+  always @* begin
+    if (checking && store) begin
+      pzl_formal_egress_numbering: assert (store_carrier < LIVE && store_seq == store_written - 1'b1);
+      pzl_formal_egress_drop_mark: assert (store_drop == store_dropped);
+      pzl_formal_egress_no_overwrite: assert (store_stores - store_fetches < COUNT_FULL
+                                              && store_row == store_stores[FIFO_AW-1:0]);
+    end
+  end
+
+  always @* begin
+    if (checking && fetch) begin
+      pzl_formal_egress_no_overread: assert (fetch_carrier < LIVE && fetch_fetches != fetch_stores
+                                             && fetch_row == fetch_fetches[FIFO_AW-1:0]);
     end
   end
 `endif
@@ -201,20 +269,20 @@ module pzl_formal_egress (
 `endif
 
   // unit state named by the invariants
-  wire [NUM_CARRIERS-1:0] word_valid = u_egress.word_valid_q;
-  wire [     WORD_W-1:0] word_read = u_egress.u_write_word.g_flops.rd_data_q;
-  wire                   valid_s0 = u_egress.valid_s0;
-  wire [     SLOT_W-1:0] slot_s0 = u_egress.slot_s0;
+  wire [ NUM_CARRIERS-1:0] word_valid = u_egress.word_valid_q;
+  wire [       WORD_W-1:0] word_read = u_egress.u_write_word.g_flops.rd_data_q;
+  wire                     valid_s0 = u_egress.valid_s0;
+  wire [       SLOT_W-1:0] slot_s0 = u_egress.slot_s0;
   wire [             31:0] token_s0 = u_egress.token_s0;
-  wire                   inflight = u_egress.inflight_s1;
-  wire [     SLOT_W-1:0] inflight_carrier = u_egress.inflight_carrier_s1;
-  wire [ PZL_FIFO_W-1:0] inflight_entry = u_egress.read_data_s1;
-  wire [      DEPTH-1:0] queue_valid = u_egress.queue_valid;
+  wire                     inflight = u_egress.inflight_s1;
+  wire [       SLOT_W-1:0] inflight_carrier = u_egress.inflight_carrier_s1;
+  wire [       FIFO_W-1:0] inflight_entry = u_egress.read_data_s1;
+  wire [        DEPTH-1:0] queue_valid = u_egress.queue_valid;
   wire [ENTRY_W*DEPTH-1:0] queue_data = u_egress.queue_data;
 
   wire [WORD_W-1:0] word_row[NUM_CARRIERS];
-  wire [PZL_CTX_COUNT_W-1:0] count[NUM_CARRIERS];
-  wire [PZL_FIFO_AW-1:0] read_pointer[NUM_CARRIERS];
+  wire [COUNT_W-1:0] count[NUM_CARRIERS];
+  wire [FIFO_AW-1:0] read_pointer[NUM_CARRIERS];
 
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_unit
     assign word_row[c] = u_egress.u_write_word.g_flops.g_row[c].row_q;
@@ -222,24 +290,20 @@ module pzl_formal_egress (
     assign read_pointer[c] = u_egress.g_fifo[c].read_pointer_q;
   end
 
-  function automatic [PZL_FIFO_W-1:0] fifo_row(input [SLOT_W+PZL_FIFO_AW-1:0] address);
-    fifo_row = u_egress.u_fifo_ram.g_macro.g_bank[0].g_column[0].g_tile_128x64.u_tile.mem[address][PZL_FIFO_W-1:0];
-  endfunction
-
   // every stored symbol of a carrier in delivery order: output queue, the read in flight, the fifo
   for (genvar c = 0; c < LIVE; c++) begin : g_chain
-    wire [    WORD_W-1:0] word = word_valid[c] ? word_row[c] : {WORD_W{1'b0}};
-    wire                  word_drop = word[WORD_W-1];
-    wire [          15:0] word_seq = word[PZL_FIFO_AW+:PZL_SEQ_W];
-    wire [PZL_FIFO_AW-1:0] word_pointer = word[PZL_FIFO_AW-1:0];
-    wire                  in_s0 = valid_s0 && slot_s0 == SLOT_W'(c);
+    wire [   WORD_W-1:0] word = word_valid[c] ? word_row[c] : {WORD_W{1'b0}};
+    wire                 word_drop = word[WORD_W-1];
+    wire [SEQ_WIDTH-1:0] word_seq = word[FIFO_AW+:SEQ_WIDTH];
+    wire [  FIFO_AW-1:0] word_pointer = word[FIFO_AW-1:0];
+    wire                 in_s0 = valid_s0 && slot_s0 == SLOT_W'(c);
 
-    reg [15:0] expected;
-    reg [ 2:0] front_held;
-    reg        front_ok;
-    reg        front_content_ok;
-    reg [PZL_FIFO_W-1:0] entry;
-    reg        present;
+    reg [SEQ_WIDTH-1:0] expected;
+    reg [          2:0] front_held;
+    reg                 front_ok;
+    reg                 front_content_ok;
+    reg [   FIFO_W-1:0] entry;
+    reg                 present;
 
     // the queue entries and the read in flight, in order
     always @* begin
@@ -250,73 +314,77 @@ module pzl_formal_egress (
       for (int position = 0; position <= DEPTH; position++) begin
         if (position < DEPTH) begin
           present = queue_valid[position]
-                    && queue_data[ENTRY_W*position+PZL_FIFO_W+:SLOT_W] == SLOT_W'(c);
-          entry   = queue_data[ENTRY_W*position+:PZL_FIFO_W];
+                    && queue_data[ENTRY_W*position+FIFO_W+:SLOT_W] == SLOT_W'(c);
+          entry   = queue_data[ENTRY_W*position+:FIFO_W];
         end else begin
           present = inflight && inflight_carrier == SLOT_W'(c);
           entry   = inflight_entry;
         end
         if (present) begin
           front_held = front_held + 1'b1;
-          if (entry[PZL_FIFO_W-2-:PZL_SEQ_W] - next_out[c] < expected - next_out[c]
-              || entry[PZL_FIFO_W-2-:PZL_SEQ_W] - next_out[c] >= word_seq - next_out[c]
-              || entry[PZL_FIFO_W-1] != (entry[PZL_FIFO_W-2-:PZL_SEQ_W] != expected)) begin
+          if (entry[SEQ_LSB+:SEQ_WIDTH] - next_out[c] < expected - next_out[c]
+              || entry[SEQ_LSB+:SEQ_WIDTH] - next_out[c] >= word_seq - next_out[c]
+              || entry[FIFO_W-1] != (entry[SEQ_LSB+:SEQ_WIDTH] != expected)) begin
             front_ok = 1'b0;
           end
-          if (c == track_carrier && entry[PZL_FIFO_W-2-:PZL_SEQ_W] == track_seq
+          if (c == track_carrier && entry[SEQ_LSB+:SEQ_WIDTH] == track_seq
               && !(tracked_seen && entry[31:0] == tracked_data)) begin
             front_content_ok = 1'b0;
           end
-          expected = entry[PZL_FIFO_W-2-:PZL_SEQ_W] + 1'b1;
+          expected = entry[SEQ_LSB+:SEQ_WIDTH] + 1'b1;
         end
       end
     end
 
     // the fifo rows, each checked against the row before it or, at the read pointer, against the front
-    wire [PZL_FIFO_W-1:0] row[PZL_FIFO_DEPTH];
-    wire [PZL_FIFO_DEPTH-1:0] row_bad;
-    wire [PZL_FIFO_DEPTH-1:0] row_content_bad;
+    wire [FIFO_W-1:0] row[FIFO_DEPTH];
+    wire [FIFO_DEPTH-1:0] row_bad;
+    wire [FIFO_DEPTH-1:0] row_content_bad;
 
-    for (genvar r = 0; r < PZL_FIFO_DEPTH; r++) begin : g_row
-      localparam [PZL_FIFO_AW-1:0] ROW = r;
-      localparam [PZL_FIFO_AW-1:0] PREVIOUS = r - 1;
+    for (genvar r = 0; r < FIFO_DEPTH; r++) begin : g_row
+      localparam [FIFO_AW-1:0] ROW = r;
+      localparam [FIFO_AW-1:0] PREVIOUS = r - 1;
 
-      wire [15:0] seq = row[r][PZL_FIFO_W-2-:PZL_SEQ_W];
-      wire        here = {1'b0, ROW - read_pointer[c]} < count[c];
-      wire [15:0] after_previous = ROW == read_pointer[c] ? expected
-                           : row[PREVIOUS][PZL_FIFO_W-2-:PZL_SEQ_W] + 1'b1;
+      wire [SEQ_WIDTH-1:0] seq = row[r][SEQ_LSB+:SEQ_WIDTH];
+      wire                 here = {1'b0, ROW - read_pointer[c]} < count[c];
+      wire [SEQ_WIDTH-1:0] after_previous = ROW == read_pointer[c] ? expected
+                                          : row[PREVIOUS][SEQ_LSB+:SEQ_WIDTH] + 1'b1;
 
-      assign row[r] = fifo_row({SLOT_W'(c), ROW});
+      assign row[r] = u_egress.u_fifo_ram.g_flops.g_row[c*FIFO_DEPTH+r].row_q;
       assign row_bad[r] = here && (seq - next_out[c] < after_previous - next_out[c]
                                    || seq - next_out[c] >= word_seq - next_out[c]
-                                   || row[r][PZL_FIFO_W-1] != (seq != after_previous));
+                                   || row[r][FIFO_W-1] != (seq != after_previous));
       assign row_content_bad[r] = here && c == track_carrier && seq == track_seq
                                   && !(tracked_seen && row[r][31:0] == tracked_data);
     end
 
     // the number the write word must follow
-    wire [PZL_FIFO_AW-1:0] last_row = word_pointer - 1'b1;
-    wire [15:0] tail = count[c] == '0 ? expected : row[last_row][PZL_FIFO_W-2-:PZL_SEQ_W] + 1'b1;
-    wire [ 5:0] held = 6'(front_held) + 6'(count[c]);
-    wire        order_ok = front_ok && row_bad == '0;
-    wire        content_ok = front_content_ok && row_content_bad == '0;
+    wire [  FIFO_AW-1:0] last_row = word_pointer - 1'b1;
+    wire [SEQ_WIDTH-1:0] tail = count[c] == '0 ? expected : row[last_row][SEQ_LSB+:SEQ_WIDTH] + 1'b1;
+    wire [          5:0] held = 6'(front_held) + 6'(count[c]);
+    wire                 order_ok = front_ok && row_bad == '0;
+    wire                 content_ok = front_content_ok && row_content_bad == '0;
 
 `ifndef SPEC_ONLY
     always @* begin
       if (checking) begin
-        pzl_formal_egress_order_state: assert (order_ok && word_seq - next_out[c] >= tail - next_out[c]
-                                               && word_drop == (word_seq != tail));
+        pzl_formal_egress_front_state: assert (front_ok);
+        pzl_formal_egress_row_state: assert (row_bad == '0);
+        pzl_formal_egress_tail_state: assert (word_seq - next_out[c] >= tail - next_out[c]
+                                              && word_drop == (word_seq != tail));
 `ifdef CHECK_CONTENT
         pzl_formal_egress_content_state: assert (content_ok);
 `endif
-        pzl_formal_egress_word_state: assert (word_seq == written[c] - 16'(in_s0));
-        pzl_formal_egress_count_state: assert (count[c] <= COUNT_FULL
-                                               && word_pointer - read_pointer[c] == count[c][PZL_FIFO_AW-1:0]);
-        pzl_formal_egress_drop_state: assert (drops[c] - lost_seen[c] == word_seq - next_out[c] - 16'(held));
+        pzl_formal_egress_word_state: assert (word_seq == written[c] - SEQ_WIDTH'(in_s0)
+                                              && word_drop == dropped[c]);
+        pzl_formal_egress_count_state: assert (count[c] <= COUNT_FULL && count[c] == stores[c] - fetches[c]
+                                               && word_pointer == stores[c][FIFO_AW-1:0]
+                                               && read_pointer[c] == fetches[c][FIFO_AW-1:0]);
+        pzl_formal_egress_drop_state: assert (drops[c] - lost_seen[c] == word_seq - next_out[c] - SEQ_WIDTH'(held));
 `ifdef CHECK_NO_DROP
         if (!backpressure) begin
           pzl_formal_egress_gapless_state: assert (drops[c] == '0 && lost_seen[c] == '0
-                                                   && word_seq - next_out[c] == 16'(held));
+                                                   && word_seq - next_out[c] == SEQ_WIDTH'(held));
         end
 `endif
 `ifdef CHECK_CONTENT
@@ -332,12 +400,12 @@ module pzl_formal_egress (
   reg idle_ok;
 
   always @* begin
-    idle_ok = !inflight || (inflight_carrier < SLOT_W'(LIVE) && u_egress.u_fifo_ram.g_macro.rd_bank_q == '0);
+    idle_ok = !inflight || inflight_carrier < LIVE;
     for (int c = LIVE; c < NUM_CARRIERS; c++) begin
       if (count[c] != '0 || word_valid[c]) idle_ok = 1'b0;
     end
     for (int position = 0; position < DEPTH; position++) begin
-      if (queue_valid[position] && queue_data[ENTRY_W*position+PZL_FIFO_W+:PZL_BEAT_CARRIER_W] >= LIVE) begin
+      if (queue_valid[position] && queue_data[ENTRY_W*position+FIFO_W+:PZL_BEAT_CARRIER_W] >= LIVE) begin
         idle_ok = 1'b0;
       end
     end
@@ -349,13 +417,15 @@ module pzl_formal_egress (
     pzl_formal_egress_reset_state: assert (started == rst_n && (rst_n || (!tracked_seen && !last_valid
                                            && written[0] == '0 && written[1] == '0 && next_out[0] == '0
                                            && next_out[1] == '0 && lost_seen[0] == '0 && lost_seen[1] == '0
-                                           && drops[0] == '0 && drops[1] == '0)));
+                                           && drops[0] == '0 && drops[1] == '0 && stores[0] == '0
+                                           && stores[1] == '0 && fetches[0] == '0 && fetches[1] == '0
+                                           && !dropped[0] && !dropped[1])));
   end
 
   always @* begin
     if (checking) begin
       pzl_formal_egress_stage_state: assert (valid_s0 == last_valid
-                                             && (!valid_s0 || (slot_s0 == last_slot && slot_s0 < SLOT_W'(LIVE)
+                                             && (!valid_s0 || (slot_s0 == last_slot && slot_s0 < LIVE
                                                  && (!word_valid[slot_s0] || word_read == word_row[slot_s0]))));
       pzl_formal_egress_queue_state: assert ((queue_valid & (queue_valid + 1'b1)) == '0
                                              && 3'(queue_valid[0]) + 3'(queue_valid[1]) + 3'(queue_valid[2])
@@ -373,10 +443,18 @@ module pzl_formal_egress (
 `ifdef COVER
   always @* begin
     if (checking) begin
-      pzl_formal_cover_egress_full: cover (count[track_carrier] == COUNT_FULL);
-      pzl_formal_cover_egress_drop: cover (drop_valid && drop_slot == 3'd1);
-      pzl_formal_cover_egress_flag: cover (beat && beat_drop && beat_carrier == 3'd0);
-      pzl_formal_cover_egress_both: cover (beat && beat_drop && beat_carrier == 3'd1 && lost_seen[0] != 16'd0);
+      pzl_formal_cover_egress_full: cover (count[1] == COUNT_FULL);
+      pzl_formal_cover_egress_drop: cover (drop_valid && drop_slot == SLOT_W'(1));
+      pzl_formal_cover_egress_drop_store: cover (store && store_drop && store_carrier == SLOT_W'(1));
+      pzl_formal_cover_egress_flag: cover (beat && beat_drop && beat_carrier == SLOT_W'(1));
+    end
+  end
+`endif
+
+`ifdef COVER_WRAP
+  always @* begin
+    if (checking) begin
+      pzl_formal_cover_egress_wrap: cover (beat && beat_carrier == SLOT_W'(0) && beat_seq == '0 && wrapped[0]);
     end
   end
 `endif
