@@ -455,20 +455,20 @@ module pzl_formal_egress_props #(
     parameter FIFO_DEPTH   = 16,
     parameter SEQ_WIDTH    = 16
 ) (
-    input wire                                                  clk,
-    input wire                                                  rst_n,
-    input wire                                                  dmp_valid,
-    input wire [                      $clog2(NUM_CARRIERS)-1:0] dmp_slot,
-    input wire                                                  drop_valid,
-    input wire [                      $clog2(NUM_CARRIERS)-1:0] drop_slot,
-    input wire                                                  fifo_write,
-    input wire [$clog2(NUM_CARRIERS)+$clog2(FIFO_DEPTH)-1:0]    fifo_write_address,
-    input wire [                             SEQ_WIDTH+32:0]    fifo_write_data,
-    input wire                                                  fifo_read,
-    input wire [$clog2(NUM_CARRIERS)+$clog2(FIFO_DEPTH)-1:0]    fifo_read_address,
-    input wire                                                  m_axis_tvalid,
-    input wire                                                  m_axis_tready,
-    input wire [                                          63:0] m_axis_tdata
+    input wire                                               clk,
+    input wire                                               rst_n,
+    input wire                                               dmp_valid,
+    input wire [                   $clog2(NUM_CARRIERS)-1:0] dmp_slot,
+    input wire                                               drop_valid,
+    input wire [                   $clog2(NUM_CARRIERS)-1:0] drop_slot,
+    input wire                                               fifo_write,
+    input wire [$clog2(NUM_CARRIERS)+$clog2(FIFO_DEPTH)-1:0] fifo_write_address,
+    input wire [                             SEQ_WIDTH+32:0] fifo_write_data,
+    input wire                                               fifo_read,
+    input wire [$clog2(NUM_CARRIERS)+$clog2(FIFO_DEPTH)-1:0] fifo_read_address,
+    input wire                                               m_axis_tvalid,
+    input wire                                               m_axis_tready,
+    input wire [                                       63:0] m_axis_tdata
 );
 
   `include "pzl_defs.vh"

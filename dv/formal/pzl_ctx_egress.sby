@@ -10,9 +10,10 @@ prove: mode prove
 covers: mode cover
 multiclock on
 prove: depth 4
-cover: depth 40
-wrap_cover: depth 50
-timeout 600
+cover: depth 30
+wrap_cover: depth 48
+wrap_cover: skip 46
+timeout 420
 
 [engines]
 prove: smtbmc bitwuzla

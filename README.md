@@ -253,12 +253,11 @@ built. Tests that are expected to fail are also named in
 * Formal: isolation is proved at `pzl_ctx` only, to 8 and 12 cycles. No
   two-copy harness of a unit in front of `pzl_ctx` and no abstracted proof
   of the whole chain was written, so the isolation of those units rests on
-  `tb-isolation`. The sequence, drop and content invariants of the egress
-  FIFOs are written as an induction harness (`make formal-open`), but its
-  induction step did not finish with bitwuzla, yices or abc pdr, and its
-  cover of a full FIFO and a drop needs about 70 steps, so `make
-  formal-open` fails and the FIFO properties in `make formal` stay bounded
-  to 11 and 12 cycles without a full FIFO, drop or sequence wrap. The
+  `tb-isolation`. Sequence continuity, drops, FIFO writes and reads and
+  beat content are proved unbounded on `pzl_ctx_egress` at a FIFO depth of
+  2 and a 3-bit sequence number only, and at the product sizes they are
+  bounded to 11 and 12 cycles on `pzl_ctx` without a full FIFO, drop or
+  sequence wrap. The
   detector's read-modify-write spacing has no proof (the carrier loop's
   proof assumes the detector's output spacing), and five of the eight new
   spacing properties were not shown to fail on a planted fault. Two
