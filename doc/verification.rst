@@ -1453,11 +1453,12 @@ with their arithmetic cut. The FIFO, beat and isolation properties are
 bounded proofs from reset on the whole of ``pzl_ctx``, with carriers 0 and 1
 live and the other six held disabled: no token, report or gap names them and
 no ``COMMIT`` write sets their bits. Sequence continuity, FIFO reads, drop
-flags, drop reports and beat content are also stated on ``pzl_ctx_egress``
-alone, the part of ``pzl_ctx`` that holds the write words, the FIFOs and
-the output queue, with invariants for an unbounded proof. That induction
-does not close within the time-out, so full FIFOs, drops and the sequence
-wrap are still not proved (`Output FIFO`_).
+flags, drop reports, FIFO writes and reads and beat content are also
+stated on ``pzl_ctx_egress`` alone, the part of ``pzl_ctx`` that holds the
+write words, the FIFOs and the output queue. They are proved there without
+a bound at a FIFO depth of 2 and a 3-bit sequence number, where full FIFOs,
+drops and the sequence wrap lie within a few cycles of reset
+(`Output FIFO`_).
 
 A proof of isolation through the chain was not attempted, neither on the
 whole chain nor as a two-copy proof per unit in front of ``pzl_ctx``. The
@@ -1729,29 +1730,61 @@ duplicated valid pipelines with the main one.
 Output FIFO
 ~~~~~~~~~~~
 
-The FIFO harness for an unbounded proof runs on ``pzl_ctx_egress`` alone.
-It holds the per-carrier write word (drop flag, sequence number and write
-pointer), the FIFO counts and read pointers, the FIFO tile, the round-robin
-read and the three-entry output queue, and ``pzl_ctx`` connects it directly
-between the ``dmp_*`` token and ``m_axis``. The ``cone`` check shows that no
-other input of ``pzl_ctx`` reaches the beats, so a property proved here
-holds for the beats of ``pzl_ctx``. The harness drives tokens of carriers 0
-and 1 with any content and holds the other six idle. It excludes only two
-symbols of one carrier in consecutive cycles, which
-``pzl_formal_dmp_token_spacing`` proves from the ``2N`` spacing at the
-demapper input. The sink is free, or held ready when the sink mode chosen in
-the first cycle is "no backpressure".
+The FIFO harness runs on ``pzl_ctx_egress`` alone. It holds the per-carrier
+write word (drop flag, sequence number and write pointer), the FIFO counts
+and read pointers, the FIFO storage, the round-robin read and the
+three-entry output queue, and ``pzl_ctx`` connects it directly between the
+``dmp_*`` token and ``m_axis``. The ``cone`` check shows that no other input
+of ``pzl_ctx`` reaches the beats, so a property proved here holds for the
+beats of ``pzl_ctx``. The harness drives tokens of carriers 0 and 1 with any
+content and holds the other six idle. It excludes only two symbols of one
+carrier in consecutive cycles, which ``pzl_formal_dmp_token_spacing`` proves
+from the ``2N`` spacing at the demapper input. The sink is free, or held
+ready when the sink mode chosen in the first cycle is "no backpressure".
 
-One restriction applies: a carrier never has more than 65,280 symbols
-written and not yet delivered (``OPEN_LIMIT``). A beat carries a 16-bit
-sequence number, so once a carrier has dropped 65,536 symbols since its last
-beat, the number of symbols a beat skips is no longer determined by the beat,
-and the window of the properties below wraps.
+The proof sets the two size parameters of the unit below the product
+values, so that a full FIFO, a drop and a sequence wrap lie a few cycles
+from reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 22 44
+
+   * - Parameter
+     - Product
+     - Proof
+     - Consequence
+   * - ``NUM_CARRIERS``
+     - 8 or 32
+     - 8, carriers 0 and 1 live
+     -
+   * - ``FIFO_DEPTH``
+     - 16
+     - 2
+     - A carrier holds up to ``FIFO_DEPTH + 3`` symbols with the output
+       queue (19 and 5)
+   * - ``SEQ_WIDTH``
+     - 16
+     - 3
+     - Up to ``2^SEQ_WIDTH - 1`` symbols of a carrier written and not
+       delivered (65,535 and 7)
+
+One restriction applies: a symbol of a carrier never arrives while
+``2^SEQ_WIDTH - 1`` symbols of that carrier are written and not yet
+delivered (``OPEN_LIMIT``). With more, the number of symbols that a beat
+skips is no longer determined by ``SEQ``, as :doc:`interface` states for
+65,535 drops. The restriction still leaves room for drops, because the
+FIFO and the output queue hold at most ``FIFO_DEPTH`` + 3 symbols of a
+carrier, fewer than ``2^SEQ_WIDTH - 1`` at both sizes.
 
 The model counts, per carrier, the symbols written, the sequence number
-expected next at the sink, the symbols skipped at the sink and the drop
-reports (``ctx_drop_valid``). It also records one tracked symbol, chosen by
-carrier and sequence number in the first cycle.
+expected next at the sink, the symbols skipped at the sink, the drop reports
+(``ctx_drop_valid``), and the FIFO writes and reads at the ports of the FIFO
+storage. A flag per carrier is set by a drop report and cleared by a FIFO
+write. The model also records one tracked symbol, chosen by carrier and
+sequence number in the first cycle. All counters are ``SEQ_WIDTH`` bits wide
+or, for the FIFO writes and reads, one bit wider than a pointer, and every
+comparison is taken modulo their range.
 
 .. list-table::
    :header-rows: 1
@@ -1763,7 +1796,22 @@ carrier and sequence number in the first cycle.
        ``pzl_formal_drop_flag``
      - As for ``pzl_ctx`` below: a beat is of a live carrier, its ``SEQ``
        lies among the symbols written and not yet delivered, and ``DROP``
-       is set exactly when ``SEQ`` skips the expected number
+       is set exactly when ``SEQ`` skips the expected number. The upper bits
+       of ``SEQ`` above ``SEQ_WIDTH`` are zero
+   * - ``pzl_formal_egress_numbering``
+     - A FIFO write of a carrier carries the number of symbols of that
+       carrier written before it, so numbers rise by one per symbol, stored
+       or dropped
+   * - ``pzl_formal_egress_drop_mark``
+     - The drop flag of a FIFO write is set exactly when a drop of its
+       carrier was reported since the carrier's previous FIFO write
+   * - ``pzl_formal_egress_no_overwrite``
+     - A FIFO write finds fewer than ``FIFO_DEPTH`` entries of its carrier
+       written and not read, and goes to the row that follows the previous
+       write
+   * - ``pzl_formal_egress_no_overread``
+     - A FIFO read finds at least one entry of its carrier written and not
+       read, and reads the oldest one
    * - ``pzl_formal_drop_events``
      - The drop reports of a carrier exceed the symbols skipped at its sink
        by at most its symbols written and not yet delivered, so every
@@ -1778,45 +1826,68 @@ The invariants (``pzl_formal_egress_*_state``) list every stored symbol of
 a carrier in delivery order: the output queue entries of the carrier, the
 read in flight and the ``count`` FIFO rows from the read pointer. Along this
 list the sequence numbers rise within the window from the expected number
-to the write word's number, each drop flag is set exactly when its number
-skips the previous one plus one, the write word's number equals the symbols
-written less a symbol in the input stage, the write pointer is the read
-pointer plus the count, and the drop reports not yet seen at the sink equal
-the numbers in the window that are not stored. The queue fills from entry 0,
-holds only carriers 0 and 1 and has no more entries than the read issue
-allows, and the idle carriers have empty FIFOs and no write word. Without
-backpressure at most one symbol waits in the FIFOs, at most one in the
-queue, and no symbol is missing from the window. For ``pzl_formal_content``
-every stored symbol with the tracked number holds the tracked data. The
-invariants read the rows of the FIFO tile and the write-word rows, so a
-rename of these must be followed in the harness.
+to the write word's number, and each drop flag is set exactly when its
+number skips the previous one plus one (``front``, ``row`` and ``tail``).
+The write word's number equals the symbols written less a symbol in the
+input stage, and its drop flag equals the model's flag (``word``). The
+count equals the FIFO writes less the reads, the write pointer and the read
+pointer equal these counters modulo ``FIFO_DEPTH``, and the count never
+exceeds ``FIFO_DEPTH`` (``count``). The drop reports not yet seen at the
+sink equal the numbers in the window that are not stored (``drop``). The
+queue fills from entry 0, holds only carriers 0 and 1 and has no more
+entries than the read issue allows, and the idle carriers have empty FIFOs
+and no write word. Without backpressure at most one symbol waits in the
+FIFOs, at most one in the queue, and no symbol is missing from the window.
+For ``pzl_formal_content`` every stored symbol with the tracked number holds
+the tracked data. The invariants read the FIFO rows and the write-word rows
+by their hierarchical names, so a rename of these must be followed in the
+harness.
 
-Every invariant holds for any pointer and sequence value, so an induction
-that closed would cover full FIFOs, drops, pointer wraps and the wrap of the
-sequence number from 65,535 to 0. It does not close. The invariants and
-the properties hold in the base case to 2 cycles (4 solver steps). The
-induction step over 2 cycles gave no result: bitwuzla reached the 600 s
-time-out on the ``fifo`` task, and later forms of the harness were stopped
-after 5 to 15 minutes with bitwuzla and yices. Over 1 cycle the step has
-counterexamples. The first one found had the unit in reset while the model
-had counted symbols, which ``pzl_formal_egress_reset_state`` now excludes,
-and no later one was examined. The following were tried without closing
-it: the three property groups in separate runs (``fifo``, ``no_drop``,
-``content``), the FIFO rows checked one by one against the row before them
-instead of along one chain, abc pdr for 9 minutes (15 frames) and smtbmc
-with yices, bitwuzla and boolector. Invariants on the clock-gate latches
-and on the clock samples that ``multiclock`` adds were not tried.
+Every invariant holds for any value of the pointers, counts and sequence
+numbers, and the induction step closes within its depth of two cycles, so
+the three proofs hold in every reachable state. At the proof sizes these
+states include full FIFOs, drops, pointer wraps and the wrap of the
+sequence number from 7 to 0. The cover run ``egress-cover`` reaches a full
+FIFO, a drop, a FIFO write with the drop flag and a beat with ``DROP``, and
+``egress-wrap_cover`` reaches a beat with ``SEQ`` 0 after the sequence
+number has wrapped.
 
-The cover run ``egress-fifo_cover`` looks for a full FIFO, a drop, a beat
-with ``DROP`` and a drop of carrier 1 after one of carrier 0. These need
-about 35 cycles (70 solver steps) from reset. The cover run took 4 minutes
-to reach 27 solver steps with yices and 2 minutes to reach 29 with
-bitwuzla, and a bounded check of the properties with abc bmc3 took 42 s
-for 22 steps, each further step taking longer, so no depth that reaches a
-full FIFO fits the time-out. A sequence wrap from reset needs 65,536
-symbols of one carrier and is beyond any depth. The three proofs and the
-cover run stay out of ``make formal`` and are run by ``make formal-open``,
-which fails while they are undecided.
+The proof covers the product sizes for the following reasons.
+
+* Every width in ``pzl_ctx_egress`` that holds a pointer, a count, a
+  sequence number or a FIFO word is derived from ``FIFO_DEPTH`` and
+  ``SEQ_WIDTH``. Pointer and sequence arithmetic wraps by truncation, the
+  FIFO is full when the count equals ``FIFO_DEPTH``, and no other constant
+  is compared with a pointer, a count or a sequence number. The product and
+  the proof therefore run the same logic at a different width.
+* The properties and invariants are stated modulo the width of the values
+  they compare and do not name a particular value, so they read the same at
+  the product sizes.
+* What depends on the sizes is the number of symbols a carrier can hold,
+  ``FIFO_DEPTH`` + 3, and ``OPEN_LIMIT``. The argument above needs
+  ``FIFO_DEPTH + 3 < 2^SEQ_WIDTH - 1``, which holds at both sizes. The
+  carrier count is that of the small build, with two carriers live.
+* The FIFO storage differs in kind. At the proof sizes it is 16 words of
+  36 bits, below the 4,096-bit limit of ``pzl_ram_1r1w``, so the proof runs
+  on its flop view (one gated row per word and a gated read register). The
+  product FIFO is the tile view (``fakeregfile_128x64`` tiles, banked). Both
+  views register the read data on ``rd_en`` and hold it otherwise, store
+  ``wr_data`` on ``wr_en`` (the tiles with a full mask), have no reset, and
+  return the old word when a row is read and written in one cycle. The
+  egress never does the latter. By ``pzl_formal_egress_no_overwrite`` and
+  ``pzl_formal_egress_no_overread`` a carrier's write goes to its row
+  ``w mod FIFO_DEPTH`` while fewer than ``FIFO_DEPTH`` of its entries are
+  unread and its read to row ``r mod FIFO_DEPTH`` while at least one is
+  (``w`` and ``r`` counting its writes and reads), so the two rows differ,
+  and the tile model asserts the same in every simulation. The tile view at
+  the product sizes is checked by the bounded ``ctx-*`` runs and by every
+  simulation.
+
+The ``ctx-*`` runs of ``pzl_ctx_seq.sby`` stay. They check the whole of
+``pzl_ctx`` at the product sizes with the tile view to 11 and 12 cycles,
+which reaches no full FIFO, and ``ctx-drop_count`` is the only proof of the
+``DROPS`` readback. For sequence continuity, FIFO reads, drop flags, drop
+reports and beat content the unbounded egress proofs supersede them.
 
 FIFO and beats
 ~~~~~~~~~~~~~~
@@ -1917,7 +1988,10 @@ Results
 
 A depth is given in clock cycles, reset cycle included. Times are
 wall-clock seconds of one run during a ``make formal`` with two runs in
-parallel on the shared machine, and vary with its load.
+parallel on the shared machine, and vary with its load. The ``egress-*``
+times are of single runs, one at a time, while the machine had a load
+average of about 22 on its 8 cores. Less loaded, ``egress-fifo`` took 31 s
+and ``egress-content`` 46 s.
 
 .. list-table::
    :header-rows: 1
@@ -1969,6 +2043,24 @@ parallel on the shared machine, and vary with its load.
      - Unbounded, k-induction over 2 cycles
      - smtbmc bitwuzla
      - 54 s
+   * - ``egress-fifo``
+     - ``sequence``, ``fifo_read``, ``drop_flag``, ``drop_events``,
+       ``egress_numbering``, ``egress_drop_mark``, ``egress_no_overwrite``,
+       ``egress_no_overread`` and the invariants, FIFO depth 2, 3-bit
+       sequence
+     - Unbounded, k-induction over 2 cycles
+     - smtbmc bitwuzla
+     - 95 s (single run)
+   * - ``egress-no_drop``
+     - ``no_drop`` and the invariants, same sizes
+     - Unbounded, k-induction over 2 cycles
+     - smtbmc bitwuzla
+     - 131 s (single run)
+   * - ``egress-content``
+     - ``content`` and the invariants, same sizes
+     - Unbounded, k-induction over 2 cycles
+     - smtbmc bitwuzla
+     - 123 s (single run)
    * - ``ctx-fifo``
      - ``sequence``, ``fifo_read``, ``drop_flag``, ``no_drop``
      - Bounded, 11 cycles
@@ -2002,9 +2094,14 @@ parallel on the shared machine, and vary with its load.
      - Cover
      - smtbmc yices
      - 8, 93, 5, 9, 10, 212, 15, 28, 31 and 19 s
+   * - ``egress-cover``, ``egress-wrap_cover``
+     - The covers listed below
+     - Cover
+     - smtbmc yices
+     - 185 and 182 s (single runs)
 
-The commit and spacing proofs hold in every reachable state, so they need
-no depth argument. They close within a few cycles because the invariants
+The commit, spacing and egress proofs hold in every reachable state, so
+they need no depth argument. They close within a few cycles because the invariants
 tie the unit's registers to the harness counters. Before the invariants
 were written, abc pdr ran for about a minute on each of the two commit runs
 without converging.
@@ -2013,7 +2110,7 @@ The bounded depths reach the following. Up to ten tokens after reset, beats
 of both carriers, the output queue filling under backpressure and reads of
 words written a few cycles earlier. They do not reach a full FIFO (20
 symbols of one carrier), a drop or a pointer wrap, which need 22 and more
-cycles. ``ctx-fifo`` stops one cycle short of the others because its four
+cycles. The ``egress-*`` proofs hold these cases at their smaller sizes. ``ctx-fifo`` stops one cycle short of the others because its four
 properties together took over five minutes at 12 cycles. Each of these runs
 slowed down sharply from about 11 cycles on with abc bmc3 and with smtbmc
 (yices, bitwuzla and boolector), and abc pdr run for several minutes did
@@ -2076,6 +2173,20 @@ carrier 0 alone.
    * - ``ctx-fifo_cover``
      - 12
      - A beat of each carrier, the tracked beat and a stalled beat
+   * - ``egress-cover``
+     - 15
+     - A full FIFO of carrier 1 (cycle 7), a drop (cycle 8), a FIFO write
+       with the drop flag (cycle 10) and a beat with ``DROP`` (cycle 13),
+       with the payload held at zero
+   * - ``egress-wrap_cover``
+     - 24, checked from cycle 23
+     - A beat of carrier 0 with ``SEQ`` = 0 after its sequence number has
+       wrapped from 7. This needs nine symbols of one carrier, at least two
+       cycles apart, so it lies about 21 cycles from reset. The solver
+       looks for it only in cycle 23 (steps 46 and 47), because showing it
+       unreachable at every earlier step is slow: a run that checked every
+       step had not left step 41 after more than a minute. The run holds
+       the payload at zero, uses carrier 0 alone and keeps the sink ready
    * - ``iso-cover``
      - 8
      - The tracked beat in both copies, and a beat of the other carrier
@@ -2096,10 +2207,9 @@ PASS, unbounded, k-induction over 2 cycles``. It fails when any run fails,
 ends in an error or a time-out (420 s per task), or leaves a property
 without a result. An induction that does not close is reported by
 SymbiYosys as ``UNKNOWN`` and fails too. Each run's log and counterexample
-are in ``build/formal/<run>``. One ``make formal`` of the 23 runs took 7.6
-minutes (457 s) of wall-clock time with ``FORMAL_JOBS`` = 2 on the shared
-machine. ``make formal-open`` runs the four ``egress-*`` runs the same way
-and fails while their induction does not close.
+are in ``build/formal/<run>``. The five ``egress-*`` runs are part of it.
+One ``make formal`` of the RUN_COUNT runs took MAKE_FORMAL_TIME of
+wall-clock time with ``FORMAL_JOBS`` = 2 on the shared machine.
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -2123,6 +2233,13 @@ the induction. ``pzl_formal_itp_context_rmw``,
 ``pzl_formal_cpr_token_spacing``, ``pzl_formal_dmp_amp_rmw``,
 ``pzl_formal_dmp_scale_rmw`` and ``pzl_formal_dmp_token_spacing`` have not
 been shown against a fault.
+
+The egress properties were shown against deliberate test bugs in a copy of
+``pzl_ctx_egress`` under ``build/fault``, at the proof sizes. Each was run as
+a bounded check from reset without the invariants (``SPEC_ONLY``), with
+smtbmc and yices to 20 cycles, and with the other properties of its task
+removed, so that the first failure listed is that of the named property.
+The faults and steps are in the rows marked (egress).
 
 .. list-table::
    :header-rows: 1
@@ -2203,6 +2320,33 @@ been shown against a fault.
      - Bit 0 of the second copy's shared ``CFG`` inverted while the other
        carrier is pending
      - Solver step 7
+   * - ``pzl_formal_egress_numbering`` (egress)
+     - The sequence number not incremented by a drop
+     - Solver step 21
+   * - ``pzl_formal_egress_drop_mark`` (egress)
+     - The drop flag of the write word never set
+     - Solver step 21
+   * - ``pzl_formal_egress_no_overwrite`` (egress)
+     - The write pointer advanced by a drop at a full FIFO
+     - Solver step 21
+   * - ``pzl_formal_egress_no_overread`` (egress)
+     - A read requested for every carrier, empty or not
+     - Solver step 1
+   * - ``pzl_formal_fifo_read`` (egress)
+     - The same fault
+     - Solver step 5
+   * - ``pzl_formal_drop_events`` (egress)
+     - A drop reported for every symbol, stored or not
+     - Solver step 11
+   * - ``pzl_formal_sequence`` (egress)
+     - ``SEQ`` of carrier 0 one lower at the beat when it is 2
+     - Solver step 17
+   * - ``pzl_formal_drop_flag``, ``pzl_formal_no_drop`` (egress)
+     - ``DROP`` inverted at the beat when ``SEQ`` is 1
+     - Solver step 13 (both)
+   * - ``pzl_formal_content`` (egress)
+     - Bit 0 of ``dmp_llr`` inverted in the input register for carrier 1
+     - Solver step 9
    * - ``cone``
      - ``dmp_llr`` left out of the permitted inputs
      - Netlist check fails
@@ -2252,27 +2396,36 @@ without a failure in ``backpressure``, ``random_mixed``, ``seq_wrap``,
 have not been shown against a fault in simulation, and the large build was
 only linted with them.
 
+``pzl_formal_egress_props`` also holds the forms of
+``pzl_formal_egress_numbering``, ``drop_mark``, ``no_overwrite`` and
+``no_overread``, which watch the write and read ports of the FIFO storage.
+The module takes ``FIFO_DEPTH`` and ``SEQ_WIDTH`` from the bound unit, so in
+simulation it checks the product sizes. These forms ran without a failure in
+SIM_RUNS. They have not been shown against a fault in simulation.
+
 Limits
 ~~~~~~
 
 The proofs leave these gaps, which simulation covers with the concurrent
 forms and the tests named:
 
-* A full FIFO, a drop, a drop flag on a delivered beat, a non-zero
-  ``DROPS`` and a pointer or sequence wrap are reached by no proof
-  (``tb-backpressure``, ``tb-seq_wrap``). The invariants that would cover
-  them are written for ``pzl_ctx_egress``, but their induction does not
-  close (`Output FIFO`_).
-* The ``egress-*`` proofs assume that a carrier never has more than
-  65,280 symbols written and not delivered. :doc:`interface` gives the
-  difference of two beats' ``SEQ`` after a drop as the number of dropped
-  symbols plus one, which a 16-bit ``SEQ`` holds only below 65,535 drops.
-  This bound is not stated in the specification.
+* Full FIFOs, drops, drop flags, pointer wraps and the sequence wrap are
+  proved only at the egress proof sizes (FIFO depth 2, 3-bit sequence
+  number) and on the flop view of the FIFO storage. The product sizes and
+  the tile view rest on the argument in `Output FIFO`_, on the ``ctx-*``
+  runs to 12 cycles, which reach no full FIFO, and on simulation
+  (``tb-backpressure``, ``tb-seq_wrap``).
+* The egress proofs assume that a symbol never arrives while
+  ``2^SEQ_WIDTH - 1`` symbols of its carrier are written and not delivered.
+  At the product width this is 65,535 symbols, the FIFO and the queue
+  included, so a run of drops between two stored symbols is covered up to
+  65,535 less the symbols held (at most 19). :doc:`interface` gives what a
+  sink sees beyond 65,535 drops.
 * The ``DROPS`` readback is proved only to 12 cycles on ``pzl_ctx``
-  (``ctx-drop_count``), which reaches no drop. ``pzl_formal_drop_events``
-  is open with the other egress properties, and that ``pzl_ctx_stats``
-  counts every drop report is checked only in simulation
-  (``tb-backpressure``).
+  (``ctx-drop_count``), which reaches no drop. The drop reports that it
+  counts are proved complete on ``pzl_ctx_egress``
+  (``pzl_formal_drop_events``), and that ``pzl_ctx_stats`` counts every
+  drop report is checked only in simulation (``tb-backpressure``).
 * Isolation is proved for ``pzl_ctx`` only, and for its beats to 8 cycles.
   No two-copy harness of a unit in front of it exists, and the whole chain
   was not attempted, so their isolation rests on ``tb-isolation`` and the
