@@ -318,7 +318,7 @@ write and read pointers.
 The FIFO depth and the width of the sequence counter are the parameters
 ``FIFO_DEPTH`` and ``SEQ_WIDTH`` of ``pzl_ctx_egress``. ``pzl_ctx`` leaves
 both at their defaults, which are the product values above (16 and 16), and
-the formal proof of the egress sets them lower (see :doc:`../verification`).
+the formal proof of the egress sets them lower (see :doc:`verification`).
 ``FIFO_DEPTH`` must be a power of two, because the pointers wrap by
 truncation. The counts, pointers, write word and FIFO word take their widths
 from the two parameters. A sequence number narrower than 16 bits is stored
