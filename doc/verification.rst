@@ -1857,8 +1857,9 @@ The proof covers the product sizes for the following reasons.
 * Every width in ``pzl_ctx_egress`` that holds a pointer, a count, a
   sequence number or a FIFO word is derived from ``FIFO_DEPTH`` and
   ``SEQ_WIDTH``. Pointer and sequence arithmetic wraps by truncation, the
-  FIFO is full when the count equals ``FIFO_DEPTH``, and no other constant
-  is compared with a pointer, a count or a sequence number. The product and
+  FIFO is full when the count equals ``FIFO_DEPTH`` and empty when it is
+  zero, and no other constant is compared with a pointer, a count or a
+  sequence number. The product and
   the proof therefore run the same logic at a different width.
 * The properties and invariants are stated modulo the width of the values
   they compare and do not name a particular value, so they read the same at
@@ -2207,9 +2208,12 @@ PASS, unbounded, k-induction over 2 cycles``. It fails when any run fails,
 ends in an error or a time-out (420 s per task), or leaves a property
 without a result. An induction that does not close is reported by
 SymbiYosys as ``UNKNOWN`` and fails too. Each run's log and counterexample
-are in ``build/formal/<run>``. The five ``egress-*`` runs are part of it.
-One ``make formal`` of the RUN_COUNT runs took MAKE_FORMAL_TIME of
-wall-clock time with ``FORMAL_JOBS`` = 2 on the shared machine.
+are in ``build/formal/<run>``. One ``make formal`` of 23 runs took 7.6
+minutes (457 s) of wall-clock time with ``FORMAL_JOBS`` = 2 on the shared
+machine. The five ``egress-*`` runs are part of it as well and add 716 s of
+run time (95, 131, 123, 185 and 182 s, each run alone on the loaded machine),
+about six minutes of wall-clock time with two jobs. The whole of
+``make formal`` with the 28 runs has not been timed.
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -2401,7 +2405,9 @@ only linted with them.
 ``no_overread``, which watch the write and read ports of the FIFO storage.
 The module takes ``FIFO_DEPTH`` and ``SEQ_WIDTH`` from the bound unit, so in
 simulation it checks the product sizes. These forms ran without a failure in
-SIM_RUNS. They have not been shown against a fault in simulation.
+``unit-ctx`` on both builds and in ``backpressure``, ``seq_wrap`` and
+``random_qpsk`` on the small build, which drop 209, 22,358 and no symbols.
+They have not been shown against a fault in simulation.
 
 Limits
 ~~~~~~
