@@ -2405,8 +2405,8 @@ only linted with them.
 ``no_overread``, which watch the write and read ports of the FIFO storage.
 The module takes ``FIFO_DEPTH`` and ``SEQ_WIDTH`` from the bound unit, so in
 simulation it checks the product sizes. These forms ran without a failure in
-``unit-ctx`` on both builds and in ``backpressure``, ``seq_wrap`` and
-``random_qpsk`` on the small build, which drop 209, 22,358 and no symbols.
+``backpressure``, ``seq_wrap`` and ``random_qpsk`` on the small build, which
+drop 209, 22,358 and no symbols.
 They have not been shown against a fault in simulation.
 
 Limits
