@@ -70,9 +70,9 @@ module pzl_ctx_egress #(
   // per-carrier fifo state read in parallel or by the arbiter's grant
   wire [COUNT_W*NUM_CARRIERS-1:0] count_flat;
   wire [FIFO_AW*NUM_CARRIERS-1:0] read_pointer_flat;
-  wire [NUM_CARRIERS-1:0]                 fifo_request;
-  wire [NUM_CARRIERS-1:0]                 grant;
-  wire [SLOT_W-1:0]                       grant_index;
+  wire [NUM_CARRIERS-1:0]         fifo_request;
+  wire [NUM_CARRIERS-1:0]         grant;
+  wire [SLOT_W-1:0]               grant_index;
 
   // write word of each carrier, read as the symbol arrives and written back at the fifo write
   localparam WORD_W = 1 + SEQ_WIDTH + FIFO_AW;
@@ -82,8 +82,8 @@ module pzl_ctx_egress #(
   wire [WORD_W-1:0]          word_s0;
   wire [WORD_W-1:0]          word_next_s0;
   wire                       drop_flag_s0;
-  wire [SEQ_WIDTH-1:0]     sequence_s0;
-  wire [FIFO_AW-1:0]       write_pointer_s0;
+  wire [SEQ_WIDTH-1:0]       sequence_s0;
+  wire [FIFO_AW-1:0]         write_pointer_s0;
 
   pzl_ram_1r1w #(
       .WIDTH(WORD_W),
@@ -111,12 +111,12 @@ module pzl_ctx_egress #(
   end
 
   // write stage
-  wire [COUNT_W-1:0]       write_count_s0;
+  wire [COUNT_W-1:0]         write_count_s0;
   wire                       full_s0;
   wire                       store_s0;
   wire                       drop_s0;
   wire [ADDR_W-1:0]          write_address_s0;
-  wire [FIFO_W-1:0]        write_data_s0;
+  wire [FIFO_W-1:0]          write_data_s0;
 
   assign write_count_s0   = count_flat[COUNT_W*slot_s0 +: COUNT_W];
   assign full_s0          = write_count_s0 == COUNT_FULL;
@@ -141,7 +141,7 @@ module pzl_ctx_egress #(
   wire                   queue_room;
   wire                   issue;
   wire [ADDR_W-1:0]      read_address;
-  wire [FIFO_W-1:0]     read_data_s1;
+  wire [FIFO_W-1:0]      read_data_s1;
 
   assign queue_room   = !queue_valid[PZL_CTX_QUEUE_DEPTH-1]
                         && !(queue_valid[PZL_CTX_QUEUE_DEPTH-2] && inflight_s1);
