@@ -2208,12 +2208,12 @@ PASS, unbounded, k-induction over 2 cycles``. It fails when any run fails,
 ends in an error or a time-out (420 s per task), or leaves a property
 without a result. An induction that does not close is reported by
 SymbiYosys as ``UNKNOWN`` and fails too. Each run's log and counterexample
-are in ``build/formal/<run>``. One ``make formal`` of 23 runs took 7.6
-minutes (457 s) of wall-clock time with ``FORMAL_JOBS`` = 2 on the shared
-machine. The five ``egress-*`` runs are part of it as well and add 716 s of
-run time (95, 131, 123, 185 and 182 s, each run alone on the loaded machine),
-about six minutes of wall-clock time with two jobs. The whole of
-``make formal`` with the 28 runs has not been timed.
+are in ``build/formal/<run>``. The 23 runs other than ``egress-*`` took
+7.6 minutes (457 s) of wall-clock time in one ``make formal`` with
+``FORMAL_JOBS`` = 2 on the shared machine. The five ``egress-*`` runs add
+716 s of run time (95, 131, 123, 185 and 182 s, each run alone on the loaded
+machine), about six minutes of wall-clock time with two jobs. The whole of
+``make formal`` with its 28 runs has not been timed.
 
 Planted faults
 ~~~~~~~~~~~~~~
