@@ -2405,8 +2405,9 @@ only linted with them.
 ``no_overread``, which watch the write and read ports of the FIFO storage.
 The module takes ``FIFO_DEPTH`` and ``SEQ_WIDTH`` from the bound unit, so in
 simulation it checks the product sizes. These forms ran without a failure in
-``backpressure``, ``seq_wrap`` and ``random_qpsk`` on the small build, which
-drop 209, 22,358 and no symbols.
+``backpressure`` and ``random_qpsk`` on both builds and in ``seq_wrap`` on
+the small build. ``backpressure`` drops 209 symbols on the small build and
+4,545 on the large one, ``seq_wrap`` 22,358 and ``random_qpsk`` none.
 They have not been shown against a fault in simulation.
 
 Limits
