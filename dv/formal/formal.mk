@@ -7,7 +7,7 @@ FORMAL_ISO_TASKS := beats config cover
 FORMAL_COMMIT_TASKS := commit_drain_cover shadow commit commit_cover shadow_cover
 FORMAL_SPACING_TASKS := ingress mf ingress_cover mf_cover
 FORMAL_RMW_TASKS := interp cpr demap interp_cover cpr_cover demap_cover
-FORMAL_EGRESS_TASKS := fifo no_drop content cover
+FORMAL_EGRESS_TASKS := fifo no_drop content cover wrap_cover
 FORMAL_RUNS := cone $(addprefix commit-,$(FORMAL_COMMIT_TASKS)) \
                $(addprefix spacing-,$(FORMAL_SPACING_TASKS)) $(addprefix rmw-,$(FORMAL_RMW_TASKS)) \
                $(addprefix ctx-,$(FORMAL_CTX_TASKS)) $(addprefix iso-,$(FORMAL_ISO_TASKS)) \
