@@ -2212,8 +2212,11 @@ are in ``build/formal/<run>``. The 23 runs other than ``egress-*`` took
 7.6 minutes (457 s) of wall-clock time in one ``make formal`` with
 ``FORMAL_JOBS`` = 2 on the shared machine. The five ``egress-*`` runs add
 716 s of run time (95, 131, 123, 185 and 182 s, each run alone on the loaded
-machine), about six minutes of wall-clock time with two jobs. The whole of
-``make formal`` with its 28 runs has not been timed.
+machine), about six minutes of wall-clock time with two jobs. One
+``make formal`` of all 28 runs on the loaded machine took 17.2 minutes
+(1,031 s) with ``FORMAL_JOBS`` = 2. In it the ``egress-*`` runs took 42, 64,
+66, 127 and 132 s and passed, and ``rmw-interp_cover`` reached its 420 s
+time-out, so that ``make formal`` failed.
 
 Planted faults
 ~~~~~~~~~~~~~~
