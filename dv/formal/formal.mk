@@ -7,11 +7,13 @@ FORMAL_ISO_TASKS := beats config cover
 FORMAL_COMMIT_TASKS := commit_drain_cover shadow commit commit_cover shadow_cover
 FORMAL_SPACING_TASKS := ingress mf ingress_cover mf_cover
 FORMAL_RMW_TASKS := interp cpr demap interp_cover cpr_cover demap_cover
+FORMAL_ISO_BACK_TASKS := cpr cpr_cover
 # the egress induction does not close and its cover does not reach a full fifo in the time-out
 FORMAL_OPEN_RUNS := egress-fifo egress-no_drop egress-content egress-fifo_cover
 FORMAL_RUNS := cone $(addprefix commit-,$(FORMAL_COMMIT_TASKS)) \
                $(addprefix spacing-,$(FORMAL_SPACING_TASKS)) $(addprefix rmw-,$(FORMAL_RMW_TASKS)) \
-               $(addprefix ctx-,$(FORMAL_CTX_TASKS)) $(addprefix iso-,$(FORMAL_ISO_TASKS))
+               $(addprefix ctx-,$(FORMAL_CTX_TASKS)) $(addprefix iso-,$(FORMAL_ISO_TASKS)) \
+               $(addprefix isoback-,$(FORMAL_ISO_BACK_TASKS))
 
 # inputs allowed in the cone of the output beats of pzl_ctx
 FORMAL_BEAT_INPUTS := clk rst_n m_axis_tready dmp_valid dmp_slot dmp_llr dmp_hard dmp_mod dmp_tlock dmp_clock
@@ -68,6 +70,10 @@ formal-ctx-%:
 formal-iso-%:
 	@cd dv/formal && timeout 900 $(SBY) -f -d ../../$(FORMAL_DIR)/iso-$* pzl_ctx_iso.sby $* \
 	  > ../../$(FORMAL_DIR)/iso-$*.log 2>&1 || true
+
+formal-isoback-%:
+	@cd dv/formal && timeout 900 $(SBY) -f -d ../../$(FORMAL_DIR)/isoback-$* pzl_iso_back.sby $* \
+	  > ../../$(FORMAL_DIR)/isoback-$*.log 2>&1 || true
 
 formal-clean:
 	rm -rf $(FORMAL_DIR)
