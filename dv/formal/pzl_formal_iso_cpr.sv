@@ -159,11 +159,9 @@ module pzl_formal_iso_cpr (
     wire              pre_valid = a_pre_valid || b_pre_valid;
     wire [SLOT_W-1:0] pre_slot = a_pre_valid ? carrier_a : carrier_b;
 
-    wire [32*NUM_CARRIERS-1:0] mask_32 = {{(32 * NUM_CARRIERS - 32) {1'b0}}, 32'hFFFF_FFFF} << (32 * carrier_a);
-    wire [48*NUM_CARRIERS-1:0] mask_48 = {{(48 * NUM_CARRIERS - 48) {1'b0}}, 48'hFFFF_FFFF_FFFF} << (48 * carrier_a);
-    wire [   NUM_CARRIERS-1:0] mask_1 = {{(NUM_CARRIERS - 1) {1'b0}}, 1'b1} << carrier_a;
+    wire [NUM_CARRIERS-1:0] mask_1 = {{(NUM_CARRIERS - 1) {1'b0}}, 1'b1} << carrier_a;
 
-    // the carrier's own slice comes from a, every other slice is free per copy
+    // tokens of a or b, registered so that they change at clock edges only
     always @(posedge clk) begin
       b_pre_valid  <= b_valid[k] && rst_n;
       valid        <= pre_valid;
@@ -171,11 +169,17 @@ module pzl_formal_iso_cpr (
       first        <= a_pre_valid ? a_first : b_first[k];
       apply        <= a_pre_valid ? a_apply : b_apply[k];
       data         <= a_pre_valid ? a_data : b_data[33*k+:33];
-      shadow_cfg   <= (other_cfg[256*k+:256] & ~mask_32) | ((32 * NUM_CARRIERS)'(a_cfg) << (32 * carrier_a));
-      shadow_cloop <= (other_cloop[256*k+:256] & ~mask_32) | ((32 * NUM_CARRIERS)'(a_cloop) << (32 * carrier_a));
-      shadow_cacq  <= (other_cacq[256*k+:256] & ~mask_32) | ((32 * NUM_CARRIERS)'(a_cacq) << (32 * carrier_a));
-      shadow_apsk  <= (other_apsk[384*k+:384] & ~mask_48) | ((48 * NUM_CARRIERS)'(a_apsk) << (48 * carrier_a));
       direct_apply <= rst_n ? (other_direct[8*k+:8] & ~mask_1) | (a_direct ? mask_1 : 8'd0) : 8'd0;
+    end
+
+    // the carrier's own slice comes from a, every other slice is free per copy
+    for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_slice
+      always @(posedge clk) begin
+        shadow_cfg[32*c+:32]   <= c == carrier_a ? a_cfg : other_cfg[256*k+32*c+:32];
+        shadow_cloop[32*c+:32] <= c == carrier_a ? a_cloop : other_cloop[256*k+32*c+:32];
+        shadow_cacq[32*c+:32]  <= c == carrier_a ? a_cacq : other_cacq[256*k+32*c+:32];
+        shadow_apsk[48*c+:48]  <= c == carrier_a ? a_apsk : other_apsk[384*k+48*c+:48];
+      end
     end
 
     // one token a cycle
@@ -431,6 +435,16 @@ module pzl_formal_iso_cpr (
       if (checking && a_owed && !owed)
         pzl_formal_iso_cpr_loaded_state: assert (active_written && active_row == a_active);
     end
+
+    // the copy's own registers of carrier a follow the shared inputs
+    always @* begin
+      if (checking)
+        pzl_formal_iso_cpr_input_state: assert (shadow_cfg[32*carrier_a+:32] == a_cfg_q
+                                                && shadow_cloop[32*carrier_a+:32] == a_cloop_q
+                                                && shadow_cacq[32*carrier_a+:32] == a_cacq_q
+                                                && shadow_apsk[48*carrier_a+:48] == a_apsk_q
+                                                && direct_apply[carrier_a] == a_direct_q);
+    end
 `endif
   end
 
@@ -529,6 +543,7 @@ module pzl_formal_iso_cpr (
       if (stage <= OUT && g_copy[0].is_a[stage] && g_copy[0].stage_flags[stage] != g_copy[1].stage_flags[stage])
         stages_match = 1'b0;
     end
+    if (g_copy[0].is_a[0] && g_copy[0].data != g_copy[1].data) data_match = 1'b0;
     for (int stage = 1; stage <= LAST; stage++) begin
       if (g_copy[0].is_a[stage] && g_copy[0].stage_data[stage] != g_copy[1].stage_data[stage]) data_match = 1'b0;
     end
