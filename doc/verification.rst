@@ -2086,6 +2086,278 @@ counts only the cover properties (named ``pzl_formal_cover_*``) of the cover
 runs. The same-row assertion of the tile models is checked in every bounded
 run.
 
+Carrier loop isolation
+~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/pzl_formal_iso_cpr.sv`` holds two copies of ``pzl_cpr`` on the
+small build. Two carriers, A and B, are chosen in the first cycle with
+A != B, and the other six carriers send no token. Everything of carrier A
+and every global input is driven identically into both copies, and
+everything of B and of the other carriers is free in each copy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Input
+     - Copies
+   * - A's tokens (valid, ``first``, ``apply``, I, Q, ``tlock``) and
+       their announcement one cycle ahead
+     - Equal
+   * - A's slices of ``ctx_shadow_cfg``, ``ctx_shadow_cloop``,
+       ``ctx_shadow_cacq``, ``ctx_shadow_apsk`` and A's bit of
+       ``ctx_direct_apply``
+     - Equal
+   * - ``ctx_clock`` (global register)
+     - Equal
+   * - B's tokens, their timing and content
+     - Free in each copy
+   * - The shadow slices and direct-apply bits of the seven other carriers
+     - Free in each copy
+
+At most one token is presented per cycle, and two tokens of one carrier
+are at least ``2N`` cycles apart in each copy. B's tokens are not tied to
+the slot position, which allows more than the slot counter does. The first
+token of A after reset has ``first`` set, because the context array has no
+reset. A's shadow fields are held while either copy still owes the load of
+A's active row. ``pzl_ctx`` keeps the shadows locked for the ``2N``-cycle
+load lag after a direct apply, and ``pzl_formal_iso_load_lag`` below shows
+that the owed row is loaded within that lag.
+
+The arithmetic blocks below are cut in both copies with ``cutpoint``. A cut
+output is free, and the harness assumes it equal in both copies only when
+both copies hold a token in the block's output stage and the block's inputs
+were equal in both copies when that token passed them. A one-bit equality
+flag per input group is delayed by the block's latency in the harness. The
+blocks keep no state other than pipeline registers that load with the
+token, so each output is a function of its inputs and the abstraction
+allows every behaviour of the real blocks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 34 38
+
+   * - Block
+     - Cut outputs
+     - Inputs compared
+   * - Sine table and derotation
+     - ``z_i_s6``, ``z_q_s6``
+     - ``phase_s1``, ``x_i_s1``, ``x_q_s1``, 5 cycles earlier
+   * - ``pzl_cpr_detect``, phase error and lock
+     - ``error_s11``, ``lock_s11``
+     - Modulation, ring sum, ``CLOCK`` fields, metric, lock and stored
+       differential product of s1, 10 cycles earlier, the cut ``z``,
+       5 cycles earlier, and ``acq_s11``
+   * - ``pzl_cpr_detect``, write-back fields
+     - ``lock_s14``, ``metric_s14``, ``y_i_s14``, ``y_q_s14``,
+       ``w_i_s14``, ``w_q_s14``
+     - The same inputs 13, 8 and 3 cycles earlier
+   * - Frequency detector fold products
+     - ``fold_i_cos45_s3``, ``fold_i_cos30_s3``, ``fold_q_cos45_s3``,
+       ``fold_q_cos30_s3``, ``fold_sector_69_s4``, ``fold_sector_106_s4``
+     - ``fold_abs_i_s2``, ``fold_abs_q_s2`` and ``fold_high_s3``, one
+       cycle earlier
+   * - Frequency and loop gain products
+     - ``fll_product_s8``, ``kp_product_s12``, ``ki_product_s12``
+     - ``fd_s7`` with the FLL mantissa and ``error_s11`` with the gains,
+       one cycle earlier
+
+The context array, the active array with its written bits,
+``pzl_cfg_load`` with the owed bits, slot position and drain writes, the
+readback rows, the token and data pipelines and the adders, shifters,
+limits and selects of the frequency detector and the loop filter stay
+real.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Property
+     - Statement
+   * - ``pzl_formal_iso_cpr_pre``
+     - ``cpr_pre_valid`` with ``cpr_pre_slot`` = A is equal in both copies
+   * - ``pzl_formal_iso_cpr_token``
+     - ``cpr_valid`` with ``cpr_slot`` = A is equal in both copies
+   * - ``pzl_formal_iso_cpr_payload``
+     - On A's output token ``cpr_first``, ``cpr_apply``, ``cpr_tlock``,
+       ``cpr_clock``, ``cpr_i`` and ``cpr_q`` are equal
+   * - ``pzl_formal_iso_cpr_applied``
+     - ``cpr_applied_valid`` with ``cpr_applied_slot`` = A is equal
+   * - ``pzl_formal_iso_cpr_readback``
+     - ``cpr_lock``, ``cpr_acquiring`` and ``cpr_freq`` of A are equal in
+       every cycle
+   * - ``pzl_formal_iso_load_lag``
+     - On ``pzl_cfg_load`` alone (``pzl_formal_iso_load.sv``), with tokens
+       of A and B as above and no further direct apply of A while its
+       rows load: a row that A owes after a direct apply is loaded within
+       ``2N`` cycles
+
+The isolation statement is this. For two runs of ``pzl_cpr`` from reset
+that agree on A's input tokens, A's configuration and direct apply, and
+``CLOCK``, A's output tokens and early slot, A's apply report and A's
+readback fields are identical, whatever B's tokens and the configuration
+and direct applies of every other carrier. ``pzl_cpr`` has no backpressure
+and no resync input, so nothing else is held equal.
+
+The relational invariants (``pzl_formal_iso_cpr_*_state``) state that A's
+tokens and flags sit in the same stages of both copies, that every
+pipeline register of a stage holding A's token is equal in both copies,
+that the equality flags of the cut inputs are set along A's token, that A
+has at most one token inside the unit and that token is at the stage given
+by the cycles since it entered, that A's context row is equal once A's
+first token has written it, that A's active row and written bit are equal
+when neither copy owes the load and equal to the locked shadow fields in a
+copy that has loaded it, that the active fields and context read data of
+A's token in s0 are equal, that each copy's registers of A's shadows follow
+the shared inputs and that the harness is in its initial state in the reset
+cycle. The pipeline registers are listed by name in the harness, so a new
+register in ``pzl_cpr`` or ``pzl_cpr_loop`` must be added there.
+
+``isoback-load`` proves ``pzl_formal_iso_load_lag`` by k-induction over 40
+cycles (80 solver steps) with smtbmc and yices. It took 70 s of wall-clock
+time (13 s of CPU) on the shared machine. ``isoback-cpr_cover`` reaches
+A's output token while B's tokens differ between the copies (31 solver
+steps) and A's owed row loaded in one copy but not yet in the other (7
+solver steps).
+
+The two-copy induction of ``isoback-cpr`` does not close, so carrier loop
+isolation is not proved. The base case holds to 4 cycles (8 solver steps).
+With yices, the induction step over 4 cycles was stopped after 5 minutes
+without a result. Over 2 cycles (4 steps) the windows of one to three steps
+had counterexamples and the four-step window was stopped after 7 minutes,
+and bitwuzla was stopped after 4 minutes. The counterexamples that were
+examined were unreachable states, which the invariants above now exclude
+(A's last token missing from the stage given by its counter, and a window
+that starts in the reset cycle before the carriers are fixed). With those
+invariants the two-step window was stopped after 6 minutes without a
+result. The machine carried a load of about 24 on 8 cores during these
+runs. ``isoback-cpr`` is therefore run by ``make formal-open``, not by
+``make formal``.
+
+The unit proofs are meant to compose along the chain. A's output tokens of
+one unit are equal in both copies, so they are equal input tokens of the
+next unit. B's tokens are free at every unit input, which covers anything
+B's upstream units can produce, and the cut blocks are the same functions
+in both copies. The two-copy property has no single-copy concurrent form,
+since one simulation holds one copy, and isolation at the top is checked in
+simulation by ``tb-isolation``. The load lag is a single-copy property. Its
+concurrent form is ``pzl_cpr_owed_within_lag`` of ``pzl_cpr_checker``,
+which states the same for every carrier of ``pzl_cpr`` in every simulation.
+
+The table below lists deliberate test bugs, each applied to a copy of the
+RTL under ``build/fault`` that is never committed. Since the induction does
+not close, the carrier loop faults were run as bounded checks from reset
+without the invariants (``SPEC_ONLY``) with smtbmc and yices to 22 cycles
+(44 solver steps), and the first failure is listed. The load fault was run
+with the ``isoback-load`` task as it stands.
+
+.. list-table:: Deliberate test bugs of the isolation harnesses
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Property
+     - Fault
+     - Result
+   * - ``pzl_formal_iso_cpr_payload``
+     - Active array read with the slot of the token in s0, the previous
+       token, instead of the announced slot
+     - FAIL at solver step 35
+   * - ``pzl_formal_iso_cpr_payload``
+     - One written bit of the active array shared by carriers 2k and
+       2k + 1
+     - FAIL at solver step 33
+   * - ``pzl_formal_iso_cpr_readback``
+     - Readback row enabled by the slot of s14 instead of s15
+     - FAIL at solver step 37
+   * - ``pzl_formal_iso_load_lag``
+     - Slot position of ``pzl_cfg_load`` advanced by two in empty cycles
+     - FAIL at solver step 37, in the base case
+
+Demapper isolation
+~~~~~~~~~~~~~~~~~~
+
+``dv/formal/pzl_formal_iso_demap.sv`` holds two copies of ``pzl_demap`` in
+the same arrangement. A's tokens (I, Q, ``first``, ``apply``, ``tlock``,
+``clock``), A's slices of ``ctx_shadow_cfg`` and ``ctx_shadow_apsk``, A's
+direct apply and the global registers ``LLR_SCALE`` and ``EST`` are equal
+in both copies. B's tokens and the configuration and direct applies of the
+other seven carriers are free in each copy. Tokens are spaced as for the
+carrier loop. A's first token follows a direct apply of A, since enabling a
+carrier is always a direct apply, and a direct apply of A is issued only
+when no token of A is inside the unit or announced. A's shadow fields are
+held while either copy owes A's head or radii row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 34 38
+
+   * - Block
+     - Cut outputs
+     - Inputs compared
+   * - ``pzl_demap_metric`` (``pzl_demap_project``, ``pzl_demap_maxlog``)
+     - ``point_coef_d47``, ``point_hard_d47``
+     - Modulation, symbol and radii of d36, 11 cycles earlier, amplitude
+       and pairs of d40, 7 cycles earlier
+   * - ``pzl_sqrt`` (signal, amplitude), ``pzl_recip`` (noise)
+     - ``signal_root``, ``amplitude``, ``reciprocal``
+     - Their inputs 16 cycles earlier
+   * - Squares of the averages
+     - ``square_i_d1``, ``square_q_d1``, ``p4_d4``
+     - ``z_i_d0``, ``z_q_d0`` and ``p2_d3``, one cycle earlier
+   * - Estimator products
+     - ``mantissa_square_d4``, ``radicand_high_product_d6``,
+       ``radicand_low_product_d6``, ``gain_product_d42``,
+       ``esn0_product_d42``
+     - Their operands, one cycle earlier
+   * - Scale and LLR products
+     - ``scale_product_d1``, ``factor_d45``, ``product_d48``
+     - Their operands, in the same cycle for ``scale_product_d1`` and one
+       cycle earlier for the others
+
+The head and radii arrays with ``pzl_cfg_load``, the averages array with
+its valid bits and the clear on a changed head row, the amplitude and scale
+arrays with their valid bits, the Es/N0 rows, the token, symbol and data
+pipelines and the rounding, clamps and selects stay real.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Property
+     - Statement
+   * - ``pzl_formal_iso_dmp_token``
+     - ``dmp_valid`` with ``dmp_slot`` = A is equal in both copies
+   * - ``pzl_formal_iso_dmp_payload``
+     - On A's output token ``dmp_apply``, ``dmp_llr``, ``dmp_hard``,
+       ``dmp_mod``, ``dmp_tlock`` and ``dmp_clock`` are equal
+   * - ``pzl_formal_iso_dmp_applied``
+     - ``dmp_applied_valid`` with ``dmp_applied_slot`` = A is equal
+   * - ``pzl_formal_iso_dmp_esn0``
+     - A's field of ``dmp_esn0`` is equal in every cycle
+
+The invariants (``pzl_formal_iso_dmp_*_state``) follow the carrier loop
+harness, with up to four tokens of A inside the unit at least ``2N``
+stages apart. For the arrays they state that A's averages, amplitude and
+scale rows are equal wherever a valid bit is set and that the valid bits
+are equal, that A's head and radii rows are equal when neither copy owes
+them, that no token of A is inside the unit while a head row is owed, and
+that a copy that has loaded an owed head row holds the locked fields and
+has cleared A's averages exactly when the other copy's row differs from
+them.
+
+The demapper induction does not close either, so demapper isolation is not
+proved. The base case holds to 2 cycles (4 solver steps). Over 2 cycles the
+induction found a counterexample in which the token valid and slot copies
+inside ``pzl_demap_avg`` and ``pzl_demap_est`` disagreed with the unit's
+own, an unreachable state that ``pzl_formal_iso_dmp_copy_state`` now
+excludes. Over 1 cycle the two-step window was then stopped after 6
+minutes without a result. The cover run ``isoback-demap_cover`` looks for A's averages write
+while B's tokens differ and for A's head row owed in one copy only.
+DMP_COVER_RESULT No deliberate test bug was run against the demapper
+harness, since a bounded check from reset to A's first output token needs
+about 60 cycles of two demappers. ``isoback-demap`` and
+``isoback-demap_cover`` are run by ``make formal-open``.
+
 Running
 ~~~~~~~
 
@@ -2274,9 +2546,12 @@ forms and the tests named:
   counts every drop report is checked only in simulation
   (``tb-backpressure``).
 * Isolation is proved for ``pzl_ctx`` only, and for its beats to 8 cycles.
-  No two-copy harness of a unit in front of it exists, and the whole chain
-  was not attempted, so their isolation rests on ``tb-isolation`` and the
-  unit tests.
+  The two-copy harnesses of ``pzl_cpr`` and ``pzl_demap`` exist, but their
+  induction does not close (`Carrier loop isolation`_, `Demapper
+  isolation`_), and the whole chain was not attempted, so the isolation of
+  the units in front of ``pzl_ctx`` rests on ``tb-isolation`` and the unit
+  tests. The load lag of ``pzl_cfg_load`` that those harnesses rely on is
+  proved.
 * The detector (``pzl_ted``) has no read-modify-write or spacing proof
   (its unit checker's spacing assertions in simulation). The ``2N``
   spacing of its output is assumed at the input of the carrier loop proof.

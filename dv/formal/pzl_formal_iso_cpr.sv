@@ -607,4 +607,15 @@ module pzl_formal_iso_cpr (
   end
 `endif
 
+`ifndef SPEC_ONLY
+  // the harness starts from its initial values in the reset cycle
+  always @* begin
+    pzl_formal_iso_cpr_reset_state: assert (rst_n ? started
+                                              : !started && a_since == SINCE_MAX && !a_seen && !a_context_written && !a_pre_valid
+                                                && !g_copy[0].b_pre_valid && !g_copy[1].b_pre_valid
+                                                && !g_copy[0].valid && !g_copy[1].valid
+                                                && g_copy[0].b_since == SINCE_MAX && g_copy[1].b_since == SINCE_MAX);
+  end
+`endif
+
 endmodule

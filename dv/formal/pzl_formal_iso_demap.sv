@@ -273,6 +273,18 @@ module pzl_formal_iso_demap (
                                                 && shadow_apsk[48*carrier_a+:48] == a_apsk_q
                                                 && direct_apply[carrier_a] == a_direct_q);
     end
+
+    // copies of the token valid and slot inside the average and estimate blocks
+    always @* begin
+      if (checking)
+        pzl_formal_iso_dmp_copy_state: assert (
+            u_demap.u_avg.valid_pipe == u_demap.valid_pipe[PZL_DMP_AVG_WRITE_STAGE:1]
+            && u_demap.u_est.valid_pipe == u_demap.valid_pipe[PZL_DMP_HOLD_STAGE:1]
+            && (!stage_valid[PZL_DMP_AMP_STAGE]
+                || u_demap.u_est.slot_d39 == stage_token[PZL_DMP_AMP_STAGE][TOKEN_SLOT_LSB+:SLOT_W])
+            && (!stage_valid[PZL_DMP_HOLD_STAGE]
+                || u_demap.u_est.slot_d43 == stage_token[PZL_DMP_HOLD_STAGE][TOKEN_SLOT_LSB+:SLOT_W]));
+    end
 `endif
 
     // operands and results of the products, one cycle apart except the scale product
@@ -777,8 +789,21 @@ module pzl_formal_iso_demap (
 `ifdef COVER
   always @* begin
     if (checking) begin
-      pzl_formal_cover_iso_dmp_token: cover (a_out_0 && g_copy[0].b_since != g_copy[1].b_since);
+      pzl_formal_cover_iso_dmp_average: cover (g_copy[0].is_a[PZL_DMP_AVG_WRITE_STAGE]
+                                               && g_copy[0].b_since != g_copy[1].b_since);
+      pzl_formal_cover_iso_dmp_drain: cover (g_copy[0].head_owed != g_copy[1].head_owed);
     end
+  end
+`endif
+
+`ifndef SPEC_ONLY
+  // the harness starts from its initial values in the reset cycle
+  always @* begin
+    pzl_formal_iso_dmp_reset_state: assert (rst_n ? started
+                                              : !started && a_since == SINCE_MAX && !a_applied && !a_pre_valid
+                                                && !g_copy[0].b_pre_valid && !g_copy[1].b_pre_valid
+                                                && !g_copy[0].valid && !g_copy[1].valid
+                                                && g_copy[0].b_since == SINCE_MAX && g_copy[1].b_since == SINCE_MAX);
   end
 `endif
 

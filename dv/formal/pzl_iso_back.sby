@@ -13,7 +13,7 @@ load: depth 80
 cpr: depth 4
 cpr_cover: depth 60
 demap: depth 4
-demap_cover: depth 130
+demap_cover: depth 40
 timeout 420
 
 [engines]
