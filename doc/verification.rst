@@ -2214,11 +2214,12 @@ cycle. The pipeline registers are listed by name in the harness, so a new
 register in ``pzl_cpr`` or ``pzl_cpr_loop`` must be added there.
 
 ``isoback-load`` proves ``pzl_formal_iso_load_lag`` by k-induction over 40
-cycles (80 solver steps) with smtbmc and yices. It took 70 s of wall-clock
-time (13 s of CPU) on the shared machine. ``isoback-cpr_cover`` reaches
-A's output token while B's tokens differ between the copies (31 solver
-steps) and A's owed row loaded in one copy but not yet in the other (7
-solver steps).
+cycles (80 solver steps) with smtbmc and yices, in 70 s of wall-clock time
+(13 s of CPU) on the shared machine. ``isoback-cpr_cover`` reaches A's
+output token while B's tokens differ between the copies (31 solver steps)
+and A's owed row loaded in one copy but not yet in the other (7 solver
+steps), in 4.5 minutes of wall-clock time (2.2 minutes of CPU). Both runs
+are part of ``make formal``.
 
 The two-copy induction of ``isoback-cpr`` does not close, so carrier loop
 isolation is not proved. The base case holds to 4 cycles (8 solver steps).
@@ -2248,8 +2249,10 @@ The table below lists deliberate test bugs, each applied to a copy of the
 RTL under ``build/fault`` that is never committed. Since the induction does
 not close, the carrier loop faults were run as bounded checks from reset
 without the invariants (``SPEC_ONLY``) with smtbmc and yices to 22 cycles
-(44 solver steps), and the first failure is listed. The load fault was run
-with the ``isoback-load`` task as it stands.
+(44 solver steps), and the first failure is listed. The first two were run
+on an earlier form of the harness that cut only the sine table, the
+derotation and ``pzl_cpr_detect``, the third on the harness as it stands.
+The load fault was run with the ``isoback-load`` task as it stands.
 
 .. list-table:: Deliberate test bugs of the isolation harnesses
    :header-rows: 1
