@@ -2354,12 +2354,15 @@ induction found a counterexample in which the token valid and slot copies
 inside ``pzl_demap_avg`` and ``pzl_demap_est`` disagreed with the unit's
 own, an unreachable state that ``pzl_formal_iso_dmp_copy_state`` now
 excludes. Over 1 cycle the two-step window was then stopped after 6
-minutes without a result. The cover run ``isoback-demap_cover`` looks for A's averages write
-while B's tokens differ and for A's head row owed in one copy only.
-DMP_COVER_RESULT No deliberate test bug was run against the demapper
-harness, since a bounded check from reset to A's first output token needs
-about 60 cycles of two demappers. ``isoback-demap`` and
-``isoback-demap_cover`` are run by ``make formal-open``.
+minutes without a result.
+
+``isoback-demap_cover``, part of ``make formal``, reaches A's averages
+write while B's tokens differ between the copies (29 solver steps) and A's
+head row owed in one copy only (9 solver steps), in 4.3 minutes of
+wall-clock time (2.4 minutes of CPU). No deliberate test bug was run against
+the demapper harness, since a bounded check from reset to A's first output
+token needs about 60 cycles of two demappers. ``isoback-demap`` is run by
+``make formal-open``.
 
 Running
 ~~~~~~~

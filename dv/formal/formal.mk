@@ -7,9 +7,9 @@ FORMAL_ISO_TASKS := beats config cover
 FORMAL_COMMIT_TASKS := commit_drain_cover shadow commit commit_cover shadow_cover
 FORMAL_SPACING_TASKS := ingress mf ingress_cover mf_cover
 FORMAL_RMW_TASKS := interp cpr demap interp_cover cpr_cover demap_cover
-FORMAL_ISO_BACK_TASKS := load cpr_cover
+FORMAL_ISO_BACK_TASKS := load cpr_cover demap_cover
 # the two-copy inductions of the carrier loop and the demapper do not close in the time-out
-FORMAL_ISO_BACK_OPEN_TASKS := cpr demap demap_cover
+FORMAL_ISO_BACK_OPEN_TASKS := cpr demap
 # the egress induction does not close and its cover does not reach a full fifo in the time-out
 FORMAL_OPEN_RUNS := egress-fifo egress-no_drop egress-content egress-fifo_cover \
                     $(addprefix isoback-,$(FORMAL_ISO_BACK_OPEN_TASKS))
