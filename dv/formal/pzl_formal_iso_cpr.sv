@@ -30,7 +30,6 @@ module pzl_formal_iso_cpr (
   localparam SLOT_W = 3;
   localparam COPIES = 2;
   localparam SPACING = 2 * NUM_CARRIERS;
-  localparam LOAD_LAG = 2 * NUM_CARRIERS;
   localparam LAST = PZL_CPR_READBACK_STAGE;
   localparam OUT = PZL_CPR_OUT_STAGE;
   localparam WRITE = PZL_CPR_WRITE_STAGE;
