@@ -2249,10 +2249,8 @@ The table below lists deliberate test bugs, each applied to a copy of the
 RTL under ``build/fault`` that is never committed. Since the induction does
 not close, the carrier loop faults were run as bounded checks from reset
 without the invariants (``SPEC_ONLY``) with smtbmc and yices to 22 cycles
-(44 solver steps), and the first failure is listed. The first two were run
-on an earlier form of the harness that cut only the sine table, the
-derotation and ``pzl_cpr_detect``, the third on the harness as it stands.
-The load fault was run with the ``isoback-load`` task as it stands.
+(44 solver steps), and the first failure is listed. The load fault was run
+with the ``isoback-load`` task as it stands.
 
 .. list-table:: Deliberate test bugs of the isolation harnesses
    :header-rows: 1
