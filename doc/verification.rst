@@ -2192,9 +2192,9 @@ real.
        rows load: a row that A owes after a direct apply is loaded within
        ``2N`` cycles
 
-The isolation statement is this. For two runs of ``pzl_cpr`` from reset
-that agree on A's input tokens, A's configuration and direct apply, and
-``CLOCK``, A's output tokens and early slot, A's apply report and A's
+The harness states isolation as follows. For two runs of ``pzl_cpr`` from
+reset that agree on A's input tokens, A's configuration and direct apply,
+and ``CLOCK``, A's output tokens and early slot, A's apply report and A's
 readback fields are identical, whatever B's tokens and the configuration
 and direct applies of every other carrier. ``pzl_cpr`` has no backpressure
 and no resync input, so nothing else is held equal.
