@@ -278,7 +278,8 @@ module pzl_formal_iso_cpr (
     end
 
     // arrays and load state of carrier a
-    wire [PZL_CPR_CTX_W-1:0] context_row = u_cpr.u_loop.u_context.g_flops.row_data[carrier_a*PZL_CPR_CTX_W+:PZL_CPR_CTX_W];
+    wire [PZL_CPR_CTX_W-1:0] context_row =
+        u_cpr.u_loop.u_context.g_flops.row_data[carrier_a*PZL_CPR_CTX_W+:PZL_CPR_CTX_W];
     wire [ACTIVE_W-1:0] active_row = u_cpr.u_active.g_flops.row_data[carrier_a*ACTIVE_W+:ACTIVE_W];
     wire active_written = u_cpr.active_written[carrier_a];
     wire owed = u_cpr.owed[carrier_a];
@@ -610,7 +611,8 @@ module pzl_formal_iso_cpr (
   // the harness starts from its initial values in the reset cycle
   always @* begin
     pzl_formal_iso_cpr_reset_state: assert (rst_n ? started
-                                              : !started && a_since == SINCE_MAX && !a_seen && !a_context_written && !a_pre_valid
+                                              : !started && !a_direct_q && a_since == SINCE_MAX && !a_seen
+                                                && !a_context_written && !a_pre_valid
                                                 && !g_copy[0].b_pre_valid && !g_copy[1].b_pre_valid
                                                 && !g_copy[0].valid && !g_copy[1].valid
                                                 && g_copy[0].b_since == SINCE_MAX && g_copy[1].b_since == SINCE_MAX);

@@ -708,7 +708,8 @@ module pzl_formal_iso_demap (
     cuts_match   = 1'b1;
     a_stage_ok   = 1'b1;
     if ((g_copy[1].valid && g_copy[1].slot == carrier_a) != a_token
-        || (a_token && {g_copy[0].first, g_copy[0].apply, g_copy[0].data} != {g_copy[1].first, g_copy[1].apply, g_copy[1].data}))
+        || (a_token && {g_copy[0].first, g_copy[0].apply, g_copy[0].data}
+                       != {g_copy[1].first, g_copy[1].apply, g_copy[1].data}))
       stages_match = 1'b0;
     for (int stage = 0; stage <= LAST; stage++) begin
       if (g_copy[0].is_a[stage] != g_copy[1].is_a[stage]) stages_match = 1'b0;
@@ -800,7 +801,8 @@ module pzl_formal_iso_demap (
   // the harness starts from its initial values in the reset cycle
   always @* begin
     pzl_formal_iso_dmp_reset_state: assert (rst_n ? started
-                                              : !started && a_since == SINCE_MAX && !a_applied && !a_pre_valid
+                                              : !started && !a_direct_q && a_since == SINCE_MAX && !a_applied
+                                                && !a_pre_valid
                                                 && !g_copy[0].b_pre_valid && !g_copy[1].b_pre_valid
                                                 && !g_copy[0].valid && !g_copy[1].valid
                                                 && g_copy[0].b_since == SINCE_MAX && g_copy[1].b_since == SINCE_MAX);
