@@ -2347,12 +2347,14 @@ has cleared A's averages exactly when the other copy's row differs from
 them.
 
 The demapper induction does not close either, so demapper isolation is not
-proved. The base case holds to 2 cycles (4 solver steps). Over 2 cycles the
-induction found a counterexample in which the token valid and slot copies
-inside ``pzl_demap_avg`` and ``pzl_demap_est`` disagreed with the unit's
-own, an unreachable state that ``pzl_formal_iso_dmp_copy_state`` now
-excludes. Over 1 cycle the two-step window was then stopped after 6
-minutes without a result.
+proved. The base case holds to 2 cycles (4 solver steps). The induction
+found two counterexamples, both unreachable states that the invariants now
+exclude: the token valid and slot copies inside ``pzl_demap_avg`` and
+``pzl_demap_est`` disagreeing with the unit's own
+(``pzl_formal_iso_dmp_copy_state``), and a window starting in the reset
+cycle with a direct apply of A (``pzl_formal_iso_dmp_reset_state``). Over 1
+cycle the two-step window then ran for more than 5 minutes without a
+result.
 
 ``isoback-demap_cover``, part of ``make formal``, reaches A's averages
 write while B's tokens differ between the copies (29 solver steps) and A's
