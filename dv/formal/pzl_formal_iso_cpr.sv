@@ -569,7 +569,7 @@ module pzl_formal_iso_cpr (
     a_stage_ok = 1'b1;
     if (!a_seen && (g_copy[0].is_a[LAST:1] != '0 || a_context_written)) a_stage_ok = 1'b0;
     if (a_seen && a_since > 6'(WRITE) && !a_context_written) a_stage_ok = 1'b0;
-    if (a_seen && a_since <= 6'(LAST) && !g_copy[0].is_a[a_since[3:0]]) a_stage_ok = 1'b0;
+    if (a_since == 6'd0 || (a_seen && a_since <= 6'(LAST) && !g_copy[0].is_a[a_since[3:0]])) a_stage_ok = 1'b0;
     if (g_copy[0].is_a[0] && a_since < 6'(SPACING)) a_stage_ok = 1'b0;
     for (int stage = 1; stage <= LAST; stage++) begin
       if (g_copy[0].is_a[stage] && a_since != 6'(stage)) a_stage_ok = 1'b0;
