@@ -2230,8 +2230,10 @@ and bitwuzla was stopped after 4 minutes. The counterexamples that were
 examined were unreachable states, which the invariants above now exclude
 (A's last token missing from the stage given by its counter, and a window
 that starts in the reset cycle before the carriers are fixed). With those
-invariants the two-step window was stopped after 6 minutes without a
-result. The machine carried a load of about 24 on 8 cores during these
+invariants the two-step window ran for 20 minutes without a result before
+it was stopped. Two later invariants (no direct apply in the reset cycle, a
+non-zero symbol counter) were added after that run and have not been run
+with this harness. The machine carried a load of about 24 on 8 cores during these
 runs. ``isoback-cpr`` is therefore run by ``make formal-open``, not by
 ``make formal``.
 
@@ -2347,14 +2349,14 @@ has cleared A's averages exactly when the other copy's row differs from
 them.
 
 The demapper induction does not close either, so demapper isolation is not
-proved. The base case holds to 2 cycles (4 solver steps). The induction
-found two counterexamples, both unreachable states that the invariants now
-exclude: the token valid and slot copies inside ``pzl_demap_avg`` and
-``pzl_demap_est`` disagreeing with the unit's own
-(``pzl_formal_iso_dmp_copy_state``), and a window starting in the reset
-cycle with a direct apply of A (``pzl_formal_iso_dmp_reset_state``). Over 1
-cycle the two-step window then ran for more than 5 minutes without a
-result.
+proved. The base case holds to 2 cycles (4 solver steps). Each induction
+run over 1 or 2 cycles ended in a counterexample from an unreachable state,
+which the invariants now exclude: the token valid and slot copies inside
+``pzl_demap_avg`` and ``pzl_demap_est`` disagreeing with the unit's own
+(``pzl_formal_iso_dmp_copy_state``), a window starting in the reset cycle
+with a direct apply of A (``pzl_formal_iso_dmp_reset_state``), a symbol
+counter of zero, and a token of A at the unit input before A was applied.
+The induction has not been run since the last of these was excluded.
 
 ``isoback-demap_cover``, part of ``make formal``, reaches A's averages
 write while B's tokens differ between the copies (29 solver steps) and A's

@@ -722,7 +722,7 @@ module pzl_formal_iso_demap (
       end
     end
     if (a_since == 7'd0 || (a_since <= 7'(LAST + 1) && !g_copy[0].is_a[a_since[5:0]-6'd1])) a_stage_ok = 1'b0;
-    if (!a_applied && (g_copy[0].is_a != '0 || a_since != SINCE_MAX)) a_stage_ok = 1'b0;
+    if (!a_applied && (g_copy[0].is_a != '0 || a_token || a_pre_valid || a_since != SINCE_MAX)) a_stage_ok = 1'b0;
     if (g_copy[0].is_a[1] && !square_equal) cuts_match = 1'b0;
     if (g_copy[0].is_a[4] && !(p4_equal && mantissa_equal)) cuts_match = 1'b0;
     if (g_copy[0].is_a[6] && !radicand_equal) cuts_match = 1'b0;
