@@ -10,11 +10,12 @@ FORMAL_RMW_TASKS := interp cpr demap ted interp_cover cpr_cover demap_cover ted_
 FORMAL_EGRESS_TASKS := fifo no_drop content cover wrap_cover
 FORMAL_ISO_FRONT_TASKS := ingress mf ingress_cover
 FORMAL_ISO_MID_TASKS := interp ted interp_cover ted_cover
+FORMAL_ISO_BACK_TASKS := load
 FORMAL_RUNS := cone $(addprefix commit-,$(FORMAL_COMMIT_TASKS)) \
                $(addprefix spacing-,$(FORMAL_SPACING_TASKS)) $(addprefix rmw-,$(FORMAL_RMW_TASKS)) \
                $(addprefix ctx-,$(FORMAL_CTX_TASKS)) $(addprefix iso-,$(FORMAL_ISO_TASKS)) \
                $(addprefix egress-,$(FORMAL_EGRESS_TASKS)) $(addprefix isofront-,$(FORMAL_ISO_FRONT_TASKS)) \
-               $(addprefix isomid-,$(FORMAL_ISO_MID_TASKS))
+               $(addprefix isomid-,$(FORMAL_ISO_MID_TASKS)) $(addprefix isoback-,$(FORMAL_ISO_BACK_TASKS))
 
 # inputs allowed in the cone of the output beats of pzl_ctx
 FORMAL_BEAT_INPUTS := clk rst_n m_axis_tready dmp_valid dmp_slot dmp_llr dmp_hard dmp_mod dmp_tlock dmp_clock
@@ -73,6 +74,10 @@ formal-isofront-%:
 formal-isomid-%:
 	@cd dv/formal && timeout 900 $(SBY) -f -d ../../$(FORMAL_DIR)/isomid-$* pzl_iso_mid.sby $* \
 	  > ../../$(FORMAL_DIR)/isomid-$*.log 2>&1 || true
+
+formal-isoback-%:
+	@cd dv/formal && timeout 900 $(SBY) -f -d ../../$(FORMAL_DIR)/isoback-$* pzl_iso_back.sby $* \
+	  > ../../$(FORMAL_DIR)/isoback-$*.log 2>&1 || true
 
 formal-clean:
 	rm -rf $(FORMAL_DIR)
