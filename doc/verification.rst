@@ -3537,13 +3537,14 @@ forms and the tests named:
 * The two-copy harnesses of ``pzl_cpr`` and ``pzl_demap`` exist, but their
   induction does not close (`Carrier loop isolation`_, `Demapper
   isolation`_), so the isolation of these two units rests on
-  ``tb-isolation`` and the unit tests. The load lag of ``pzl_cfg_load``
-  that those harnesses and the interpolator and detector harnesses rely on
-  is proved (``isoback-load``). No abstracted proof of the whole chain was
+  ``tb-isolation`` and the unit tests. The load of an owed row within
+  ``2N`` cycles, which those harnesses assume, is proved on
+  ``pzl_cfg_load`` alone (``isoback-load``). No abstracted proof of the whole chain was
   attempted.
 * The isolation proofs of ``pzl_interp`` and ``pzl_ted`` fix carrier A to
-  carrier 2 and take the load of an owed active row within ``2N`` cycles
-  from the simulation checkers (`Interpolator and detector isolation`_).
+  carrier 2 and assume the load of an owed active row within ``2N``
+  cycles, which ``isoback-load`` proves on ``pzl_cfg_load`` alone and the
+  simulation checkers check in the units (`Interpolator and detector isolation`_).
 * The ``2N`` spacing of two on-time interpolants of one carrier is assumed
   at the input of the detector proof. ``pzl_formal_itp_token_spacing``
   proves only the ``N`` spacing of all interpolants, and that mid and
