@@ -1499,10 +1499,14 @@ bound at a FIFO depth of 2 and a 3-bit sequence number, where full FIFOs,
 drops and the sequence wrap lie within a few cycles of reset
 (`Output FIFO`_).
 
-A proof of isolation through the chain was not attempted, neither on the
-whole chain nor as a two-copy proof per unit in front of ``pzl_ctx``. The
-isolation of the units in front of ``pzl_ctx`` rests on simulation
-(``tb-isolation`` and the unit tests), not on a proof.
+Isolation is proved unit by unit on two copies of a unit that share the
+stimulus of carrier A and leave carrier B free, with the arithmetic blocks
+cut and assumed equal between the copies only when their inputs were. The
+proofs of ``pzl_ingress``, ``pzl_mf``, ``pzl_interp``, ``pzl_ted`` and
+``pzl_ctx`` are unbounded. The two-copy harnesses of ``pzl_cpr`` and
+``pzl_demap`` are written, but their induction does not close, so the
+isolation of those two units rests on simulation (``tb-isolation`` and the
+unit tests). No abstracted proof of the whole chain was attempted.
 
 .. list-table::
    :header-rows: 1
