@@ -1533,10 +1533,13 @@ unit tests). No abstracted proof of the whole chain was attempted.
    * - ``dv/formal/pzl_formal_iso.sv``
      - Two copies of ``pzl_ctx`` that share one carrier's stimulus, with
        the relational invariants and the cut ring-ratio output
-   * - ``dv/formal/pzl_formal_iso_interp.sv``, ``pzl_formal_iso_ted.sv``
-     - Two copies of ``pzl_interp`` or ``pzl_ted`` that share carrier A's
-       stimulus, with the equality tracking of the cut blocks and the
-       relational invariants
+   * - ``dv/formal/pzl_formal_iso_ingress.sv``, ``pzl_formal_iso_mf.sv``,
+       ``pzl_formal_iso_interp.sv``, ``pzl_formal_iso_ted.sv``,
+       ``pzl_formal_iso_cpr.sv``, ``pzl_formal_iso_demap.sv``
+     - Two copies of a unit that share carrier A's stimulus, with the
+       equality tracking of the cut blocks and the relational invariants
+   * - ``dv/formal/pzl_formal_iso_load.sv``
+     - ``pzl_cfg_load`` alone with the bound on the load of an owed row
    * - ``dv/formal/pzl_formal_apb.sv``
      - APB requester, a setup phase followed by an access phase that waits
        for ``pready``
@@ -1545,7 +1548,8 @@ unit tests). No abstracted proof of the whole chain was attempted.
        -formal`` because it uses ``$global_clock``
    * - ``dv/formal/pzl_ctx_commit.sby``, ``pzl_spacing.sby``,
        ``pzl_unit_spacing.sby``, ``pzl_ctx_egress.sby``,
-       ``pzl_ctx_seq.sby``, ``pzl_ctx_iso.sby``
+       ``pzl_ctx_seq.sby``, ``pzl_ctx_iso.sby``, ``pzl_iso_front.sby``,
+       ``pzl_iso_mid.sby``, ``pzl_iso_back.sby``
      - Tasks, depths, engines and cut points
    * - ``dv/formal/formal.mk``, ``pzl_formal_report.sh``
      - ``make formal`` and its summary
