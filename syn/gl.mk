@@ -15,8 +15,8 @@ GL_TEST_SOURCES := \
 # netlist no longer has, so only the scoreboard and the register checks of the
 # testbench remain
 
-# The model is compiled at -O2 as in the RTL testbench, because its 16-APSK
-# beats differ at -O1. OPT_FAST sets the level of the model and of the netlist.
+# OPT_FAST sets the level of the model and of the netlist, -O2 as in the
+# RTL testbench
 GL_TEST_FLAGS := --binary --timing --assert -O3 --x-assign unique --x-initial unique \
   --timescale 1ns/1ps --top-module pzl_gl_tb_top -Idv/model \
   -Wno-fatal -Wno-lint -Wno-style -CFLAGS -I$(CURDIR)/dv/model \
