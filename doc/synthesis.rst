@@ -1,24 +1,28 @@
 Synthesis and timing
 ====================
 
-The demodulator and each of its units are synthesized with the stock
-OpenROAD flow on the ASAP7 platform and timed at the slow corner. The large
-build (``NUM_CARRIERS`` = 32) is the reference for every number below. The
-flow stops after synthesis, and OpenSTA then times the netlist against
-``syn/constraints.sdc``. Because no cell is placed yet, the reported slacks
-contain no wire delay and no clock skew, and they are an upper bound on what
-layout will achieve.
+The demodulator, each of its units and the layout sub-blocks of the units
+are synthesized with the stock OpenROAD flow on the ASAP7 platform and timed
+at the slow corner. The flow stops after synthesis, and OpenSTA then times
+the netlist against ``syn/constraints.sdc``. Because no cell is placed yet,
+the reported slacks contain no wire delay and no clock skew, and they are an
+upper bound on what layout will achieve.
 
 Running
 -------
 
 ``make synth`` synthesizes the top, the layout sub-blocks and the seven
-units and prints a table of the results. ``make synth-<module>`` runs one of them, for example
-``make synth-pzl_interp``. A unit takes a few minutes and the top about half
-an hour. At most ``SYN_JOBS`` = 2 runs are in flight, and each passes at
-most four cores to the flow. The flow is started without the jobserver of
-``make synth``, because its rule for ``1_2_yosys.v`` and ``1_2_yosys.sdc``
-would otherwise run synthesis twice at once on the same files.
+units at ``SYN_CARRIERS`` = 32 and prints a table of the results. ``make
+synth-<module>`` runs one of them, for example ``make synth-pzl_interp``,
+and ``make synth-pzl_demod SYN_CARRIERS=8`` synthesizes the small build. At
+most ``SYN_JOBS`` runs are in flight (2 by default), and each passes
+``SYN_CORES`` cores to the flow (the number of cores, at most four, by
+default). In the run of the results table, on a shared machine with a load
+average of about 20 on eight cores, each build of the top took about 98
+minutes with two cores, most of it in ABC. The flow is started without the
+jobserver of ``make synth``, because its rule for ``1_2_yosys.v`` and
+``1_2_yosys.sdc`` would otherwise run synthesis twice at once on the same
+files.
 
 .. list-table::
    :header-rows: 1
@@ -32,6 +36,8 @@ would otherwise run synthesis twice at once on the same files.
      - The layout sub-blocks and the units, without the top
    * - ``SYN_REUSE=1 syn/run.sh <module> 32 2``
      - The checks and timing again on an existing netlist
+   * - ``make synth-pzl_demod SYN_CARRIERS=8``
+     - The small build, in ``build/syn/pzl_demod_n8/``
    * - ``build/syn/<module>_n32/``
      - ``result.json``, ``timing.txt``, ``setup_paths.rpt`` (five worst
        paths), ``setup_ends.rpt`` (50 worst endpoints) and the logs
@@ -94,7 +100,7 @@ Constraints
      - From ``rst_n``
    * - False path before placement
      - none
-     - To every ``RESETN`` and ``SETN`` pin
+     - From ``u_reset_sync`` and to every ``RESETN`` and ``SETN`` pin
 
 The 470 ps input and output delays give each side of a unit boundary a fifth
 of the period, so a unit on its own is timed as it will be in the top. The
@@ -127,227 +133,59 @@ separately on the elaborated RTL.
   there are ``pzl_clock_gate`` instances.
 * A layout block has more than 40,000 cells, or the module has no layout
   plan in ``syn/check.py`` (see Layout blocks below).
-* The worst setup slack is negative.
+* The worst setup slack is negative, or no path is timed.
+* A step of the run (RTL check, synthesis, timing) does not complete, or
+  its netlist or timing report is missing.
 
 Results
 -------
 
-The tables below list the slow corner. Slack is the worst setup slack of
-any path. Every figure was measured with ``make synth-<module>`` at the
-stated ``SYN_CARRIERS``, on the module's RTL after per-carrier state moved
-into ``pzl_ram_1r1w`` arrays, except where a note says otherwise. No path
-fails at either size.
+The table lists the slow corner. Slack is the worst setup slack of any path.
+Tiles are the register file tiles of ``pzl_ram_1r1w``, and clock gates are
+``ICGx1_ASAP7_75t_R`` cells. Every row is one run of ``make synth-<module>``
+on the current RTL with ``SYN_CORES=2``. The two builds of the top ran side
+by side (the 8-carrier row is ``make synth-pzl_demod SYN_CARRIERS=8``), and
+the sub-blocks and units ran after them, two at a time, as ``make synth
+SYN_JOBS=2`` runs them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 12 10 7 7 9 37
+   :widths: 24 14 12 8 10 12
 
    * - Module
-     - Cells (32)
-     - Flops (32)
+     - Cells
+     - Flops
      - Tiles
-     - Gates
+     - Clock gates
      - Slack (ps)
-     - Cells (8), slack (ps)
+   * - ``pzl_demod``
+     - 421,432
+     - 63,916
+     - 38
+     - 1,171
+     - +570
+   * - ``pzl_demod``, 8 carriers
+     - 353,871
+     - 48,802
+     - 22
+     - 665
+     - +574
    * - ``pzl_ingress``
      - 9,299
      - 1,605
      - 0
      - 73
-     - 1,288
-     - 5,810, 1,245
-   * - ``pzl_mf_rail``
-     - 34,494
-     - 2,102
-     - 0
-     - 12
-     - 669
-     - 34,494, 669
-   * - ``pzl_mf``
-     - 82,165
-     - 7,489
-     - 21
-     - 195
-     - 849
-     - 81,326, 840
-   * - ``pzl_interp``
-     - 28,912
-     - 3,552
-     - 5
-     - 41
-     - 719
-     - 29,926, 878
-   * - ``pzl_ted``
-     - 83,111
-     - 15,807
-     - 0
-     - 232
-     - 784
-     - not run
-   * - ``pzl_cpr``
-     - 51,727
-     - 8,138
-     - 4
-     - 82
-     - 531
-     - 44,195, 812
-   * - ``pzl_demap``
-     - 116,494
-     - 18,470
-     - 0
-     - 314
-     - 660
-     - not run
-   * - ``pzl_demap_project``
-     - 11,362
-     - 786
-     - 0
-     - 3
-     - 577
-     - not run
-   * - ``pzl_demap_maxlog``
-     - 35,748
-     - 2,505
-     - 0
-     - 8
-     - 369
-     - not run
-   * - ``pzl_demap_est``
-     - 25,434
-     - 5,226
-     - 0
-     - 142
-     - 1,072
-     - not run
-   * - ``pzl_demap_avg``
-     - 16,213
-     - 3,846
-     - 0
-     - 43
-     - 689
-     - not run
-   * - ``pzl_ctx``
-     - 54,218
-     - 10,108
-     - 4
-     - 265
-     - 559
-     - 19,826, 793
-   * - ``pzl_ctx_apb``
-     - 31,068
-     - 6,387
-     - 0
-     - 224
-     - 871
-     - 8,240, not recorded
-   * - ``pzl_ctx_egress``
-     - 6,075
-     - 1,257
-     - 4
-     - 41
-     - 1,124
-     - 2,114, not recorded
+     - +1,288
 
-The ``pzl_demap`` rows are from this version of the RTL, with the active
-configuration in arrays, the stage clock gates and the metrics split in
-two. Before this change ``pzl_demap`` had 113,574 cells, 16,971 flops, 195
-clock gates and +665 ps at 32 carriers and 93,737 cells and +592 ps at 8.
-The small build was not run again.
-
-The 32-carrier rows were measured by one ``make synth`` on the current
-RTL, with the active configuration of the interpolator, detector, carrier
-loop and demapper in per-carrier arrays and every unit's stage banks gated.
-The 8-carrier column is from the earlier RTL, and ``pzl_ted`` and the
-demapper blocks were not synthesized at 8 carriers.
-
-The passband Farrow filter, the folded frequency detector and the
-half-symbol hop came after that run. The blocks below were synthesized
-again on their own at 32 carriers, and the small build was synthesized
-whole on the RTL before those three changes. The other rows, the top and
-``pzl_ted`` as a whole were not run again. The hop state widens the lock
-word of ``pzl_ted_lock`` to 154 bits, so at 32 carriers its array moves
-from flop rows into tiles.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 18 18 34
-
-   * - Block
-     - Cells
-     - Slack
-     - Source
-   * - ``pzl_interp``
-     - 36,449
-     - +579 ps
-     - ``make synth-pzl_interp``
-   * - ``pzl_interp_farrow``
-     - 12,890
-     - +901 ps
-     - ``make synth-pzl_interp_farrow``
-   * - ``pzl_cpr``
-     - 61,314
-     - +579 ps
-     - ``make synth-pzl_cpr``
-   * - ``pzl_cpr_detect``
-     - 21,911
-     - +1,209 ps
-     - ``make synth-pzl_cpr_detect``
-   * - ``pzl_ted_lock``
-     - 13,995
-     - +604 ps
-     - ``make synth-pzl_ted_lock``
-   * - ``pzl_demod``, 8 carriers
-     - 327,931
-     - +561 ps
-     - ``make synth-pzl_demod SYN_CARRIERS=8``, RTL before the three changes
-
-The Farrow filter's six constant taps are shift-add sums over their
-canonical signed digits, which took it from 15,981 to 12,890 cells and
-``pzl_interp`` from 42,287 to 36,449. The rest of ``pzl_cpr`` is 39,403
-cells, 597 under the layout limit.
-
-The whole large build (``make synth-pzl_demod``) came to 409,381 cells and
-65,149 flops, with 34 tiles, 1,202 clock gates and +399 ps of slack (worst
-path from ``paddr`` to a gap counter of ``pzl_ctx_stats``). Before the
-active configuration moved into arrays it was 406,246 cells and 60,668
-flops with 992 clock gates, and before the storage change 515,709 cells.
-The configuration arrays are each below 4,096 bits and stay flop rows, and
-the detector carries its loop configuration with the token to the loop
-filter, which adds about 1,400 flops, so the move did not reduce the cell
-count.
-
-What remains in each unit is mostly datapath and pipeline.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 84
-
-   * - Unit
-     - Remaining cells at 32 carriers
-   * - ``pzl_interp``
-     - Two Farrow rails (``pzl_interp_farrow``, 12,890 cells each after the
-       passband filter), the active step
-       rows with their read multiplexer, the NCO and the queue
-   * - ``pzl_ted``
-     - Lock array (2,607 flop bits), stored normalized sample, mid sample
-       and integrator arrays (about 1,000 bits each), the CORDIC (1,530
-       flops), the reciprocal normalizer, the lock pipeline, the
-       normalizer side pipe and the mu = 1 delay. About 13,800 buffers and
-       inverters
-   * - ``pzl_cpr``
-     - Two sine tables (about 3,600), four derotation products, the active
-       copy (1,568 flop bits), the detector products and lock metric (about
-       16,000 generic cells in ``pzl_cpr_detect``) and the loop
-   * - ``pzl_demap``
-     - ``pzl_demap_maxlog`` (35,748) and ``pzl_demap_project`` (11,362),
-       the estimator with ``pzl_sqrt`` and ``pzl_recip`` (25,434), the
-       averages with their array (16,213), and the LLR and scale products
-       with the two active arrays and the token pipeline (27,737 by
-       difference)
-   * - ``pzl_ctx``
-     - ``pzl_ctx_apb`` with about 6,400 shadow flops and the APB read
-       multiplexer (31,068), and commit, statistics, ring-ratio unit and
-       egress (about 21,900 by difference)
+No path fails in any run. The worst path of the large build runs inside the
+lock block of the detector (``u_ted.u_lock``, 39 cells deep), and that of
+the small build inside the in-phase Farrow rail of the interpolator
+(``u_interp.u_farrow_i``, 38 cells). The runs of ``pzl_mf``,
+``pzl_mf_rail``, ``pzl_interp``, ``pzl_interp_farrow``, ``pzl_ted``,
+``pzl_ted_lock``, ``pzl_cordic``, ``pzl_ted_norm_recip``, ``pzl_cpr``,
+``pzl_cpr_detect``, ``pzl_demap``, ``pzl_demap_project``,
+``pzl_demap_maxlog``, ``pzl_demap_est``, ``pzl_demap_avg``, ``pzl_ctx`` and
+``pzl_ctx_apb`` did not finish in the time available and have no row.
 
 Layout blocks
 -------------
@@ -363,14 +201,15 @@ sub-blocks' ``result.json``, so they must have run first, and
 finished. The check fails when a layout block is over the limit, when a
 sub-block has no result, or when a module has no plan. The flow flattens
 each run, so the rest is the difference of two separate syntheses and not a
-count of its own cells. For ``pzl_demod`` the difference is below zero,
-because the units synthesized alone keep logic that the flattened top
-removes, and it says nothing about the top's own cells (the reset
-synchronizer and the wiring).
+count of its own cells. For ``pzl_demod`` the difference says nothing about
+the top's own cells (the reset synchronizer and the wiring), because the
+units synthesized alone keep logic that the flattened top removes.
+
+The table is computed by ``syn/check.py`` from the runs of the results table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 18 14 44
+   :widths: 26 16 14 44
 
    * - Layout block
      - Module
@@ -378,95 +217,37 @@ synchronizer and the wiring).
      - Source
    * - ``pzl_ingress``
      - ``pzl_ingress``
-     - 10,102
+     - 9,299
      - ``make synth-pzl_ingress``
-   * - ``pzl_mf_rail``, twice
-     - ``pzl_mf``
-     - 34,494
-     - ``make synth-pzl_mf_rail``, before this change
-   * - rest of ``pzl_mf``
-     - ``pzl_mf``
-     - 13,177
-     - ``make synth-pzl_mf`` less two rails, before this change
-   * - ``pzl_interp``
-     - ``pzl_interp``
-     - 26,480
-     - ``make synth-pzl_interp``
-   * - ``pzl_ted_lock``
-     - ``pzl_ted``
-     - 20,757
-     - ``make synth-pzl_ted_lock``, before this change
-   * - ``pzl_cordic``
-     - ``pzl_ted``
-     - 19,377
-     - ``make synth-pzl_cordic``, before this change
-   * - ``pzl_ted_norm_recip``
-     - ``pzl_ted``
-     - 15,911
-     - ``make synth-pzl_ted_norm_recip``, before this change
-   * - rest of ``pzl_ted``
-     - ``pzl_ted``
-     - 30,677
-     - ``make synth-pzl_ted`` less its sub-blocks, before this change
-   * - ``pzl_cpr_detect``
-     - ``pzl_cpr``
-     - 16,729
-     - ``make synth-pzl_cpr_detect``
-   * - rest of ``pzl_cpr``
-     - ``pzl_cpr``
-     - 35,621
-     - ``make synth-pzl_cpr`` less ``pzl_cpr_detect``, before this change
-   * - ``pzl_demap_project``
-     - ``pzl_demap``
-     - 11,362
-     - ``make synth-pzl_demap_project``
-   * - ``pzl_demap_maxlog``
-     - ``pzl_demap``
-     - 35,748
-     - ``make synth-pzl_demap_maxlog``
-   * - ``pzl_demap_est``
-     - ``pzl_demap``
-     - 25,434
-     - ``make synth-pzl_demap_est``
-   * - ``pzl_demap_avg``
-     - ``pzl_demap``
-     - 16,213
-     - ``make synth-pzl_demap_avg``
-   * - rest of ``pzl_demap``
-     - ``pzl_demap``
-     - 27,737
-     - ``make synth-pzl_demap`` less its sub-blocks
-   * - ``pzl_ctx_apb``
-     - ``pzl_ctx``
-     - 31,068
-     - ``make synth-pzl_ctx_apb``, before this change
-   * - rest of ``pzl_ctx``
-     - ``pzl_ctx``
-     - 21,942
-     - ``make synth-pzl_ctx`` less ``pzl_ctx_apb``, before this change
+
+The layout blocks ``pzl_mf_rail``, rest of ``pzl_mf``,
+``pzl_interp_farrow``, rest of ``pzl_interp``, ``pzl_ted_lock``,
+``pzl_cordic``, ``pzl_ted_norm_recip``, rest of ``pzl_ted``,
+``pzl_cpr_detect``, rest of ``pzl_cpr``, ``pzl_demap_project``,
+``pzl_demap_maxlog``, ``pzl_demap_est``, ``pzl_demap_avg``, rest of
+``pzl_demap``, ``pzl_ctx_apb`` and rest of ``pzl_ctx`` have no figure,
+because their runs or those of their sub-blocks did not finish.
 
 ``pzl_demap_metric`` holds ``pzl_demap_project`` and ``pzl_demap_maxlog``
-and nothing else, so it is not a layout block of its own. The figures
-marked "before this change" are the results listed above and were not run
-again. Their modules have not changed since, but the sum over a unit was
-not checked against a new run of the unit.
+and nothing else, so it is not a layout block of its own.
 
 Cell breakdown
 ~~~~~~~~~~~~~~
 
 The breakdown is taken from the netlist of each run (``breakdown`` in
-``result.json``). Flops with an asynchronous reset are the control state,
-the valid bits and the Es/N0 rows, and array flops are the flop rows inside
-``pzl_ram_1r1w``. ABC maps arithmetic and multiplexers of the flattened
-netlist into the same gates, so the mapped cells give one combinational
-figure, which also holds the buffers and inverters. The operator counts of
-the elaborated RTL (``rtl_operators``) show how that figure divides:
+``result.json``) of the results table. Flops with an asynchronous reset are
+the control state, the valid bits and the Es/N0 rows, and array flops are
+the flop rows inside ``pzl_ram_1r1w``. ABC maps arithmetic and multiplexers
+of the flattened netlist into the same gates, so the mapped cells give one
+combinational figure, which also holds the buffers and inverters. Tiles are
+counted in the cells and in no column. The operator counts of the elaborated
+RTL (``rtl_operators``) show how the combinational figure divides:
 multipliers by count, adders and subtractors and multiplexers and shifters
 by output bits.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 9 9 9 9 8 11 25
+   :widths: 22 9 8 8 9 8 11 25
 
    * - Module
      - Cells
@@ -476,80 +257,82 @@ by output bits.
      - Clock gates
      - Combinational
      - RTL multipliers, adder bits, multiplexer bits
+   * - ``pzl_demod``
+     - 421,432
+     - 14,585
+     - 15,872
+     - 33,459
+     - 1,171
+     - 356,307
+     - 202, 14,943, 88,931
+   * - ``pzl_demod``, 8 carriers
+     - 353,871
+     - 5,947
+     - 9,152
+     - 33,703
+     - 665
+     - 304,382
+     - 202, 13,927, 53,470
    * - ``pzl_ingress``
-     - 10,102
+     - 9,299
      - 638
      - 512
-     - 448
-     - 66
-     - 8,438
-     - 6, 236, 2,815
-   * - ``pzl_interp``
-     - 26,480
-     - 1,297
-     - 0
-     - 2,153
-     - 40
-     - 22,985
-     - 11, 1,084, 4,126
-   * - ``pzl_cpr_detect``
-     - 18,281
-     - 2,292
-     - 0
-     - 0
-     - 1,131
-     - 14,592
-     - 18, 187, 475
-   * - ``pzl_demap``
-     - 116,494
-     - 734
-     - 6,496
-     - 11,240
-     - 314
-     - 97,710
-     - 50, 2,459, 20,266
-   * - ``pzl_demap_project``
-     - 11,362
-     - 3
-     - 0
-     - 783
-     - 3
-     - 10,573
-     - 11, 323, 34
-   * - ``pzl_demap_maxlog``
-     - 35,748
-     - 7
-     - 0
-     - 2,498
-     - 8
-     - 33,235
-     - 14, 717, 1,900
-   * - ``pzl_demap_est``
-     - 25,434
-     - 619
-     - 1,376
-     - 3,231
-     - 142
-     - 20,066
-     - 10, 1,029, 6,835
-   * - ``pzl_demap_avg``
-     - 16,213
-     - 42
-     - 2,496
-     - 1,308
-     - 43
-     - 12,324
-     - 4, 293, 3,473
+     - 455
+     - 73
+     - 7,621
+     - 6, 236, 2,359
 
-Every row was produced by ``make synth-<module>`` (``syn/run.sh <module> 32
-2``). The demapper rows are from this version of its RTL. ``pzl_ingress``,
-``pzl_interp`` and ``pzl_cpr_detect`` were run again on their unchanged RTL
-to obtain the breakdown and gave the same cell counts as in the results
-table. The five tiles of ``pzl_interp`` are counted in its cells and in no
-column. The other units and sub-blocks were not synthesized again, and their
-breakdown is not available, because their runs predate the ``breakdown``
-field. Only their cell and flop totals in the results table are known, from
-before this change.
+Gate-level checks
+-----------------
+
+``make gl-reset`` runs a synthesized netlist in Icarus from unknown values
+with the platform's cell models and the project's tile models.
+``GL_CARRIERS`` selects the build, and the netlist is the one of
+``make synth-pzl_demod`` at that size. The testbench holds reset for eight
+cycles, checks that ``s_axis_tready``, ``pready``, ``pslverr``,
+``m_axis_tvalid`` and ``irq`` are known and low during reset (``pslverr``
+known only) and known for 64 cycles after it, and reads ``ID`` with an
+access that waits from the first cycle after release.
+
+``make gl-test`` runs top-level tests on the synthesized small build
+against the bit-exact model, ``random_qpsk`` and ``random_mixed`` by
+default. The netlist comes from ``make synth-pzl_demod
+SYN_CARRIERS=8``, and a missing netlist fails the target.
+``syn/power/netlist.sh`` turns it into a flat Verilator view in which every
+cell is replaced by its liberty function, and ``dv/gl/pzl_gl_tb_top.sv``
+connects it to the testbench of ``dv/tb``. The checkers of ``dv/checkers``
+and the timing probe are left out because they bind into the RTL
+hierarchy, so the test checks the scoreboard against the model and the
+register reads of the test. The reset synchronizer is not forced released
+as in the RTL testbench, so the flops behind it reset on their clock edges
+while ``rst_n`` is low. The model and the netlist are compiled at ``-O2``,
+as in the RTL testbench. The target fails on any mismatch or testbench
+error, on the testbench watchdog and when a test exceeds
+``GL_TEST_TIMEOUT`` (3,600 s). ``GL_TEST_NAMES`` selects other tests and
+``GL_TEST_CARRIERS`` another build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 34 36
+
+   * - Check
+     - Make target
+     - Result
+   * - Reset, large build
+     - ``make gl-reset GL_CARRIERS=32``
+     - Passed, every control output known and low in reset, ``ID`` read (100 s)
+   * - Reset, small build
+     - ``make gl-reset GL_CARRIERS=8``
+     - Passed, every control output known and low in reset, ``ID`` read (69 s)
+   * - ``random_qpsk``, small build
+     - ``make gl-test``
+     - Not run
+   * - ``random_mixed``, small build
+     - ``make gl-test``
+     - Not run
+
+``make gl-test`` has not been run on the current netlist. The wall times of
+``make gl-reset`` include the Icarus compile.
 
 Layout
 ------
@@ -682,50 +465,3 @@ use the macros' models and the real clock tree of the rest, so a passed
 rest will check the assumption for the paths into its sub-blocks. No
 layout of the assembled top checks it for the units.
 
-``make gl-reset`` runs the synthesized netlist in Icarus from unknown
-values with the platform's cell models and the project's tile models. It
-holds reset for eight cycles, checks that ``s_axis_tready``, ``pready``,
-``pslverr``, ``m_axis_tvalid`` and ``irq`` are known and low during reset
-and known after it, and reads ``ID`` with an access that waits from the
-first cycle after release.
-
-``make gl-test`` runs top-level tests on the synthesized small build
-against the bit-exact model, ``random_qpsk`` and ``random_mixed`` by
-default. The netlist comes from ``make synth-pzl_demod
-SYN_CARRIERS=8``, and a missing netlist fails the target.
-``syn/power/netlist.sh`` turns it into a flat Verilator view in which every
-cell is replaced by its liberty function, and ``dv/gl/pzl_gl_tb_top.sv``
-connects it to the testbench of ``dv/tb``. The checkers of ``dv/checkers``
-and the timing probe are left out because they bind into the RTL
-hierarchy, so the test checks the scoreboard against the model and the
-register reads of the test. The reset synchronizer is not forced released
-as in the RTL testbench, so the flops behind it reset on their clock edges
-while ``rst_n`` is low. The target fails on any mismatch or testbench
-error, on the testbench watchdog and when the run exceeds
-``GL_TEST_TIMEOUT`` (3,600 s) per test. ``GL_TEST_NAMES`` selects other
-tests and ``GL_TEST_CARRIERS`` another build.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Step of ``make gl-test`` (small build)
-     - Wall time on 2 cores
-   * - Synthesis (``syn/run.sh pzl_demod 8 2``, 328,751 cells)
-     - 2,602 s
-   * - Simulation view (``syn/power/netlist.sh``)
-     - about 300 s
-   * - Verilator build
-     - 1,818 s (elaboration 94 s, conversion 396 s, C++ 1,273 s)
-   * - ``random_qpsk`` and ``random_mixed``
-     - 76 s for both, passed (13,749 and 13,509 beats matched)
-
-The times were measured with the netlist compiled at ``-O1``, on the RTL
-from before the active configuration moved into per-carrier arrays, and
-``make gl-test`` has not been run on the current RTL. During that run the
-model gave other 16-APSK beats at ``-O1`` than at ``-O2``. Valgrind showed
-its max-log maxima reading an uninitialized value through an initializer
-list, which was replaced by plain arguments, and the model's output on
-``random_mixed`` is now the same at both levels and clean under Valgrind.
-``syn/gl.mk`` compiles the model and the netlist at ``-O2``, and that build
-has not been timed.
