@@ -18,11 +18,12 @@ and ``make synth-pzl_demod SYN_CARRIERS=8`` synthesizes the small build. At
 most ``SYN_JOBS`` runs are in flight (2 by default), and each passes
 ``SYN_CORES`` cores to the flow (the number of cores, at most four, by
 default). In the run of the results table, on a shared machine with a load
-average of about 20 on eight cores, each build of the top took about 98
-minutes with two cores, most of it in ABC. The flow is started without the
-jobserver of ``make synth``, because its rule for ``1_2_yosys.v`` and
-``1_2_yosys.sdc`` would otherwise run synthesis twice at once on the same
-files.
+average between 13 and 28 on eight cores, each build of the top took about
+98 minutes with two cores, most of it in ABC, ``pzl_ingress`` one minute and
+``pzl_mf_rail`` and ``pzl_demap_maxlog`` about ten minutes each. The flow is
+started without the jobserver of ``make synth``, because its rule for
+``1_2_yosys.v`` and ``1_2_yosys.sdc`` would otherwise run synthesis twice at
+once on the same files.
 
 .. list-table::
    :header-rows: 1
@@ -176,16 +177,28 @@ SYN_JOBS=2`` runs them.
      - 0
      - 73
      - +1,288
+   * - ``pzl_mf_rail``
+     - 34,494
+     - 2,102
+     - 0
+     - 12
+     - +669
+   * - ``pzl_demap_maxlog``
+     - 35,748
+     - 2,505
+     - 0
+     - 8
+     - +369
 
 No path fails in any run. The worst path of the large build runs inside the
 lock block of the detector (``u_ted.u_lock``, 39 cells deep), and that of
 the small build inside the in-phase Farrow rail of the interpolator
-(``u_interp.u_farrow_i``, 38 cells). The runs of ``pzl_mf``,
-``pzl_mf_rail``, ``pzl_interp``, ``pzl_interp_farrow``, ``pzl_ted``,
-``pzl_ted_lock``, ``pzl_cordic``, ``pzl_ted_norm_recip``, ``pzl_cpr``,
-``pzl_cpr_detect``, ``pzl_demap``, ``pzl_demap_project``,
-``pzl_demap_maxlog``, ``pzl_demap_est``, ``pzl_demap_avg``, ``pzl_ctx`` and
-``pzl_ctx_apb`` did not finish in the time available and have no row.
+(``u_interp.u_farrow_i``, 38 cells). The runs of ``pzl_mf``, ``pzl_interp``,
+``pzl_interp_farrow``, ``pzl_ted``, ``pzl_ted_lock``, ``pzl_cordic``,
+``pzl_ted_norm_recip``, ``pzl_cpr``, ``pzl_cpr_detect``, ``pzl_demap``,
+``pzl_demap_project``, ``pzl_demap_est``, ``pzl_demap_avg``, ``pzl_ctx`` and
+``pzl_ctx_apb`` were not synthesized on the current RTL in the time
+available and have no row.
 
 Layout blocks
 -------------
@@ -219,14 +232,22 @@ The table is computed by ``syn/check.py`` from the runs of the results table.
      - ``pzl_ingress``
      - 9,299
      - ``make synth-pzl_ingress``
+   * - ``pzl_mf_rail``, twice
+     - ``pzl_mf``
+     - 34,494
+     - ``make synth-pzl_mf_rail``
+   * - ``pzl_demap_maxlog``
+     - ``pzl_demap``
+     - 35,748
+     - ``make synth-pzl_demap_maxlog``
 
-The layout blocks ``pzl_mf_rail``, rest of ``pzl_mf``,
-``pzl_interp_farrow``, rest of ``pzl_interp``, ``pzl_ted_lock``,
-``pzl_cordic``, ``pzl_ted_norm_recip``, rest of ``pzl_ted``,
-``pzl_cpr_detect``, rest of ``pzl_cpr``, ``pzl_demap_project``,
-``pzl_demap_maxlog``, ``pzl_demap_est``, ``pzl_demap_avg``, rest of
+The layout blocks rest of ``pzl_mf``, ``pzl_interp_farrow``, rest of
+``pzl_interp``, ``pzl_ted_lock``, ``pzl_cordic``, ``pzl_ted_norm_recip``,
+rest of ``pzl_ted``, ``pzl_cpr_detect``, rest of ``pzl_cpr``,
+``pzl_demap_project``, ``pzl_demap_est``, ``pzl_demap_avg``, rest of
 ``pzl_demap``, ``pzl_ctx_apb`` and rest of ``pzl_ctx`` have no figure,
-because their runs or those of their sub-blocks did not finish.
+because they or their units were not synthesized on the current RTL in the
+time available.
 
 ``pzl_demap_metric`` holds ``pzl_demap_project`` and ``pzl_demap_maxlog``
 and nothing else, so it is not a layout block of its own.
@@ -281,6 +302,22 @@ by output bits.
      - 73
      - 7,621
      - 6, 236, 2,359
+   * - ``pzl_mf_rail``
+     - 34,494
+     - 11
+     - 0
+     - 2,091
+     - 12
+     - 32,380
+     - 21, 889, 512
+   * - ``pzl_demap_maxlog``
+     - 35,748
+     - 7
+     - 0
+     - 2,498
+     - 8
+     - 33,235
+     - 14, 717, 1,900
 
 Gate-level checks
 -----------------
