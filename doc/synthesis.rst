@@ -183,22 +183,56 @@ SYN_JOBS=2`` runs them.
      - 0
      - 12
      - +669
+   * - ``pzl_cordic``
+     - 19,377
+     - 1,530
+     - 0
+     - 0
+     - +1,258
+   * - ``pzl_ted_norm_recip``
+     - 15,911
+     - 1,040
+     - 0
+     - 0
+     - +608
+   * - ``pzl_cpr_detect``
+     - 21,911
+     - 2,371
+     - 0
+     - 0
+     - +1,209
    * - ``pzl_demap_maxlog``
      - 35,748
      - 2,505
      - 0
      - 8
      - +369
+   * - ``pzl_demap_est``
+     - 25,434
+     - 5,226
+     - 0
+     - 142
+     - +1,072
+   * - ``pzl_demap_avg``
+     - 16,213
+     - 3,846
+     - 0
+     - 43
+     - +689
+   * - ``pzl_ctx_apb``
+     - 31,088
+     - 6,419
+     - 0
+     - 224
+     - +868
 
 No path fails in any run. The worst path of the large build runs inside the
 lock block of the detector (``u_ted.u_lock``, 39 cells deep), and that of
 the small build inside the in-phase Farrow rail of the interpolator
 (``u_interp.u_farrow_i``, 38 cells). The runs of ``pzl_mf``, ``pzl_interp``,
-``pzl_interp_farrow``, ``pzl_ted``, ``pzl_ted_lock``, ``pzl_cordic``,
-``pzl_ted_norm_recip``, ``pzl_cpr``, ``pzl_cpr_detect``, ``pzl_demap``,
-``pzl_demap_project``, ``pzl_demap_est``, ``pzl_demap_avg``, ``pzl_ctx`` and
-``pzl_ctx_apb`` were not synthesized on the current RTL in the time
-available and have no row.
+``pzl_interp_farrow``, ``pzl_ted``, ``pzl_ted_lock``, ``pzl_cpr``,
+``pzl_demap``, ``pzl_demap_project`` and ``pzl_ctx`` were not synthesized on
+the current RTL in the time available and have no row.
 
 Layout blocks
 -------------
@@ -236,18 +270,40 @@ The table is computed by ``syn/check.py`` from the runs of the results table.
      - ``pzl_mf``
      - 34,494
      - ``make synth-pzl_mf_rail``
+   * - ``pzl_cordic``
+     - ``pzl_ted``
+     - 19,377
+     - ``make synth-pzl_cordic``
+   * - ``pzl_ted_norm_recip``
+     - ``pzl_ted``
+     - 15,911
+     - ``make synth-pzl_ted_norm_recip``
+   * - ``pzl_cpr_detect``
+     - ``pzl_cpr``
+     - 21,911
+     - ``make synth-pzl_cpr_detect``
    * - ``pzl_demap_maxlog``
      - ``pzl_demap``
      - 35,748
      - ``make synth-pzl_demap_maxlog``
+   * - ``pzl_demap_est``
+     - ``pzl_demap``
+     - 25,434
+     - ``make synth-pzl_demap_est``
+   * - ``pzl_demap_avg``
+     - ``pzl_demap``
+     - 16,213
+     - ``make synth-pzl_demap_avg``
+   * - ``pzl_ctx_apb``
+     - ``pzl_ctx``
+     - 31,088
+     - ``make synth-pzl_ctx_apb``
 
 The layout blocks rest of ``pzl_mf``, ``pzl_interp_farrow``, rest of
-``pzl_interp``, ``pzl_ted_lock``, ``pzl_cordic``, ``pzl_ted_norm_recip``,
-rest of ``pzl_ted``, ``pzl_cpr_detect``, rest of ``pzl_cpr``,
-``pzl_demap_project``, ``pzl_demap_est``, ``pzl_demap_avg``, rest of
-``pzl_demap``, ``pzl_ctx_apb`` and rest of ``pzl_ctx`` have no figure,
-because they or their units were not synthesized on the current RTL in the
-time available.
+``pzl_interp``, ``pzl_ted_lock``, rest of ``pzl_ted``, rest of ``pzl_cpr``,
+``pzl_demap_project``, rest of ``pzl_demap`` and rest of ``pzl_ctx`` have no
+figure, because they or their units were not synthesized on the current RTL
+in the time available.
 
 ``pzl_demap_metric`` holds ``pzl_demap_project`` and ``pzl_demap_maxlog``
 and nothing else, so it is not a layout block of its own.
@@ -310,6 +366,30 @@ by output bits.
      - 12
      - 32,380
      - 21, 889, 512
+   * - ``pzl_cordic``
+     - 19,377
+     - 19
+     - 0
+     - 1,511
+     - 0
+     - 17,847
+     - 0, 3,184, 3,953
+   * - ``pzl_ted_norm_recip``
+     - 15,911
+     - 19
+     - 0
+     - 1,021
+     - 0
+     - 14,871
+     - 6, 101, 4,281
+   * - ``pzl_cpr_detect``
+     - 21,911
+     - 0
+     - 0
+     - 2,371
+     - 0
+     - 19,540
+     - 21, 208, 679
    * - ``pzl_demap_maxlog``
      - 35,748
      - 7
@@ -318,6 +398,30 @@ by output bits.
      - 8
      - 33,235
      - 14, 717, 1,900
+   * - ``pzl_demap_est``
+     - 25,434
+     - 619
+     - 1,376
+     - 3,231
+     - 142
+     - 20,066
+     - 10, 1,029, 6,835
+   * - ``pzl_demap_avg``
+     - 16,213
+     - 42
+     - 2,496
+     - 1,308
+     - 43
+     - 12,324
+     - 4, 293, 3,473
+   * - ``pzl_ctx_apb``
+     - 31,088
+     - 6,419
+     - 0
+     - 0
+     - 224
+     - 24,445
+     - 12, 6, 9,984
 
 Gate-level checks
 -----------------
