@@ -229,7 +229,7 @@ SYN_JOBS=2`` runs them.
 No path fails in any run. The worst path of the large build runs inside the
 lock block of the detector (``u_ted.u_lock``, 39 cells deep), and that of
 the small build inside the in-phase Farrow rail of the interpolator
-(``u_interp.u_farrow_i``, 38 cells). The runs of ``pzl_mf``, ``pzl_interp``,
+(``u_interp.u_farrow_i``, 38 cells). The modules ``pzl_mf``, ``pzl_interp``,
 ``pzl_interp_farrow``, ``pzl_ted``, ``pzl_ted_lock``, ``pzl_cpr``,
 ``pzl_demap``, ``pzl_demap_project`` and ``pzl_ctx`` were not synthesized on
 the current RTL in the time available and have no row.
