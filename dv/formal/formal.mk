@@ -1,6 +1,7 @@
 SBY ?= sby
 FORMAL_DIR := build/formal
-FORMAL_JOBS ?= 2
+# sby runs one solver each, so the runs fill the cores up to six at a time
+FORMAL_JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 2); if [ $$n -gt 6 ]; then echo 6; else echo $$n; fi)
 
 FORMAL_CTX_TASKS := fifo content drop_count fifo_cover
 FORMAL_ISO_TASKS := beats config tracked cover
