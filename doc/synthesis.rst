@@ -89,9 +89,10 @@ Constraints
      - Applies to
    * - Clock ``clk`` period
      - 2,353 ps
-     - ``clk``
+     - Port ``clk``, or ``stage_clk`` of a sub-block clocked by a stage
+       clock gate of its unit (``pzl_cpr_detect``)
    * - Input delay, maximum and minimum
-     - 470 ps, 450 ps
+     - 470 ps, 100 ps
      - Every input except ``clk`` and ``rst_n``
    * - Output delay, maximum and minimum
      - 470 ps, 0 ps
@@ -489,13 +490,16 @@ ran, the router left no DRC violation and no unrouted net, and setup and
 hold slack are not negative at either corner. The result is written to
 ``build/pnr/<module>_n32/result.json``.
 
-Every input has a maximum delay of 470 ps and a minimum delay of 450 ps,
+Every input has a maximum delay of 470 ps and a minimum delay of 100 ps,
 and every output a maximum of 470 ps and a minimum of 0 ps. The minimum
-input delay stands for a launch by registers of the parent at the end of the
-same clock tree. With the earlier 50 ps, hold repair at the inputs of
-``pzl_mf_rail``, whose 936-bit history goes straight into gated-clock
-registers, inserted 7,218 buffers at clock tree synthesis and stopped at the
-flow's buffer limit with hold still 135 ps short.
+input delay stands for a launch by a register of a neighbouring block on
+the same clock tree, which cannot come earlier than that block's clock
+insertion delay plus its register's clock-to-output. ``syn/pnr_corners.tcl``
+reports the earliest register launch of every laid-out block at the fast
+corner (clock arrival at the register plus its minimum clock-to-output, on
+the extracted parasitics), and ``syn/pnr_check.py`` fails a block whose
+earliest launch is below the minimum input delay of ``syn/constraints.sdc``.
+The figures of the laid-out blocks are in `Layout results`_.
 
 Sub-blocks as macros
 ~~~~~~~~~~~~~~~~~~~~
