@@ -155,17 +155,17 @@ configuration moved into per-carrier arrays, and were not run again.
 | Carrier lock after loss of signal | falls within the stated bound | 134 symbols at the reset `CLOCK` on 8 of 8 carriers | `unit-cpr` |
 | Noise for 20,000 symbols, then signal | locks within the lock-time target, no false lock | 8 of 8 lock, slowest 3,077 symbols; the three mu = 1 trials have 931 false-lock symbols | `tgt-carrier-onset` (small build) |
 | Es/N0 and frequency readback | against the generator's truth | ESN0 within 0.67 dB from 6 to 18 dB, FREQ within 4e-5 turn per symbol | `tgt-estimator` (small build) |
-| Clock at the slow corner, before placement | 2,353 ps | +399 ps at the top, every unit and sub-block positive at 32 carriers; the small build was not synthesized again | `make synth` |
-| Cells, large build | about 150,000 (guide) | 409,381 (65,149 flops, 34 tiles, 1,202 clock gates); 406,246 before the active configuration moved into arrays | `make synth-pzl_demod` |
-| Cells per layout block, 32 carriers | at most 40,000 | `pzl_ingress` 9,299, `pzl_mf_rail` 34,494 (rest of `pzl_mf` 13,177), `pzl_interp_farrow` 12,890 twice (rest of `pzl_interp` 10,669, whole unit 36,449), `pzl_ted_lock` 13,995 (its lock array in tiles since the hop state), `pzl_cordic` 19,377, `pzl_ted_norm_recip` 15,911 (rest of `pzl_ted` 30,685), `pzl_cpr_detect` 21,911 (rest of `pzl_cpr` 39,403), `pzl_demap_project` 11,362, `pzl_demap_maxlog` 35,748, `pzl_demap_est` 25,434, `pzl_demap_avg` 16,213 (rest of `pzl_demap` 27,737), `pzl_ctx_apb` 31,068 (rest of `pzl_ctx` 23,150) | `make synth`, `syn/check.py` |
+| Clock at the slow corner, before placement | 2,353 ps | +570 ps at the top at 32 carriers and +574 ps at 8 carriers; every layout block synthesized on its own positive (lowest `pzl_demap_maxlog` +369 ps) | `make synth-pzl_demod`, `make synth-pzl_demod SYN_CARRIERS=8`, `make synth-<block>` |
+| Cells, large build | about 150,000 (guide) | 421,432 (63,916 flops, 38 tiles, 1,171 clock gates); small build 353,871 (48,802 flops, 22 tiles, 665 clock gates) | `make synth-pzl_demod` |
+| Cells per layout block, 32 carriers | at most 40,000 | `pzl_ingress` 9,299, `pzl_mf_rail` 34,494, `pzl_cordic` 19,377, `pzl_ted_norm_recip` 15,911, `pzl_cpr_detect` 21,911, `pzl_demap_maxlog` 35,748, `pzl_demap_est` 25,434, `pzl_demap_avg` 16,213, `pzl_ctx_apb` 31,088; the units, and so the rests, and `pzl_interp_farrow`, `pzl_ted_lock` and `pzl_demap_project` were not synthesized on this RTL | `make synth-<block>`, `syn/check.py` |
 | Layout of `pzl_ingress`, 32 carriers | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passed: no DRC violation, WC setup +1,023 ps and hold +21 ps, BC setup +1,349 ps and hold +12 ps (25,126 instances) | `make pnr PNR_BLOCKS=pzl_ingress` |
 | Layout of `pzl_mf_rail`, 32 carriers | same | passed: no DRC violation, WC setup +802 ps and hold +31 ps, BC setup +1,417 ps and hold +16 ps (86,261 instances with fill and taps) | `make pnr PNR_BLOCKS=pzl_mf_rail` |
-| Synthesized netlist leaves reset from unknown state in Icarus | every control output known | passed on the large and the small build (RTL before the hop, the folded detector and the passband Farrow filter) | `make gl-reset` |
+| Synthesized netlist leaves reset from unknown state in Icarus | every control output known | passed on the large build (100 s) and the small build (69 s) | `make gl-reset GL_CARRIERS=32`, `GL_CARRIERS=8` |
 | Synthesized small build against the bit-exact model | every beat matches | `random_qpsk` and `random_mixed`, 13,749 and 13,509 beats matched (RTL before the hop, the folded detector and the passband Farrow filter; 1,805 s) | `make gl-test` |
-| Dynamic power, 4 of 32 carriers enabled against 32 of 32 | under 35% | 19.2% (43.8 against 228.3 mW, typical corner, unplaced netlist, activity of flop, latch, clock-gate and tile outputs from the VCD and propagated through the logic by OpenSTA), measured before the active configuration moved into arrays; not measured on the current RTL | `make power` |
+| Dynamic power, 4 of 32 carriers enabled against 32 of 32 | under 35% | 16.9% (46.95 against 277.64 mW, typical corner, unplaced hierarchical netlist, activity of 98.0% of the flops and every clock gate, tile and port from the RTL simulation's VCD, the rest propagated by OpenSTA) | `make power` |
 | Mutants | every one killed, proved equivalent or waived (at most two) | 29 killed, 1 waived (m23, whose line left the RTL with the signed-digit Farrow taps, was replaced by the new draw m42) | `make mutants` |
 | Line and branch coverage of the RTL over the top-level tests | at least 90% each, every cover point hit | 99.1% of lines (2,442 of 2,465), 97.5% of branches (803 of 824), 25 of 25 cover points, one exclusion | `make coverage` |
-| Formal, small build | proofs of isolation and sequence continuity, commit bounds and read-modify-write spacing | commit rules and the shadow lock proved unbounded by induction on `pzl_ctx_commit` and `pzl_ctx_apb`; the read-modify-write and token spacing of `pzl_ingress`, `pzl_mf`, `pzl_interp`, `pzl_cpr` and `pzl_demap` proved unbounded with the arithmetic cut; FIFO, beat and isolation properties of `pzl_ctx` bounded to 8 to 12 cycles; 23 runs pass in 7.8 minutes with two jobs | `make formal` |
+| Formal, small build | SymbiYosys proves carrier isolation and sequence continuity at two carriers | isolation proved unbounded on two copies of `pzl_ingress`, `pzl_mf`, `pzl_interp`, `pzl_ted` and `pzl_ctx` (beats under backpressure bounded to 8 cycles), not closed for `pzl_cpr` and `pzl_demap`; sequence continuity, drops, FIFO writes and reads and beat content proved unbounded on `pzl_ctx_egress` at FIFO depth 2 and a 3-bit sequence number, with covers of a full FIFO, a drop and a sequence wrap; commit rules, shadow lock and the read-modify-write and token spacing of every unit in front of `pzl_ctx` proved unbounded | `make formal` |
 | CI wall time on this machine (8 cores) | about half an hour | 43.0 minutes for the whole of `.ci/run` on a clean clone, with a lower-priority layout and target runs beside it; the mutant run (15.5 minutes) ends the tests, and the 23 formal runs follow coverage | `.ci/run` |
 
 ## Known issues
@@ -173,7 +173,6 @@ configuration moved into per-carrier arrays, and were not run again.
 This is the one list of known issues, missed targets and features not yet
 built. Tests that are expected to fail are also named in
 `dv/known_issues.txt` for the test runner.
-
 * Lock-time target missed with mu = 1 (`tgt-carrier-lock`,
   `tgt-lock-short`, `tgt-carrier-onset`): at roll-off 0.1, 63 of 64 trials
   lock within 8,000 symbols, but 3,468 symbols have both lock bits set
@@ -208,11 +207,14 @@ built. Tests that are expected to fail are also named in
   tracking and a halved timing bandwidth after lock lowered the excess to
   about 1.6 times the float receiver on the model but do not close the
   target, and were not taken. Two design attempts were made.
-* A 16-APSK carrier whose frequency estimate sits at the acquisition limit
-  of 1/32 turn per symbol with the opposite offset sees an error next to
-  the fold of its grid and locks slowly (4,000 to 9,600 symbols in a
-  floating-point model of the loop, design review DR-22). No test starts a
-  carrier there.
+* Lock from the frequency acquisition limit with the opposite offset
+  (`tgt-dr22`, design review DR-22): a 16-APSK carrier at 18 dB whose
+  frequency estimate sits at the limit of 1/32 cycle per symbol when its
+  offset steps to 0.01 of the opposite sign sees an error next to the fold
+  of its grid. 24 of 32 trials lock within 8,000 symbols of the step
+  (median 5,846), the other eight between 8,112 and 11,164, with no
+  false-lock symbol. A limit of 1/64 cycle per symbol, or one that depends
+  on the modulation, is the proposed fix and is not built.
 * The M2M4 estimate reads up to 0.8 dB high on 16-APSK at 18 dB with the
   reset `EST`. The floating-point M2M4 shows the same bias.
 * Layout: `make pnr` passed on `pzl_ingress` and on `pzl_mf_rail` laid out
@@ -226,45 +228,32 @@ built. Tests that are expected to fail are also named in
   `syn/constraints.sdc` assumes that the parent launches every block input
   from the end of the same clock tree, and no layout of the assembled top
   checks it.
-* `make gl-test` and `make gl-reset` passed on the RTL from before the
-  half-symbol hop, the folded frequency detector and the passband Farrow
-  filter, and were not run on the current RTL. `make power` was not
-  measured on the RTL with the configuration arrays: the Verilator build of
-  the large netlist's harness stalled on one generated function of 46,765
-  lines that `--output-split-cfuncs` does not split (gcc still on it after
-  1,960 s), so the 19.2% figure is from the earlier RTL. `make power` now
-  also derives the activity of every logic net from the traced state nets
-  (`syn/power/activity.py`) and reports both annotations, but that path has
-  run only on a 232-cell test design, not on the block. Two attempts were
-  made.
-* `make synth` was run at 32 carriers on the RTL from before the hop, the
-  folded detector and the passband Farrow filter, and not again on the
-  whole design since. The small build synthesizes to 327,931 cells at
-  +561 ps on that RTL, but its units and sub-blocks were not synthesized at
-  8 carriers. After the changes `pzl_interp` (36,449 cells, two
-  `pzl_interp_farrow` of 12,890), `pzl_cpr_detect` (21,911) and the rest of
-  `pzl_cpr` (39,403, 597 under the limit) and `pzl_ted_lock` (13,995) were
-  synthesized again, and `pzl_ted` as a whole was not.
-* The whole large build is 409,381 cells against a guide of about
+* `make gl-test` was not run on the current RTL. Its last pass was on the
+  RTL from before the half-symbol hop, the folded frequency detector and the
+  passband Farrow filter.
+* `make synth` on the current RTL covered the two tops and nine of the
+  twelve layout sub-blocks. The seven units and `pzl_interp_farrow`,
+  `pzl_ted_lock` and `pzl_demap_project` were not synthesized on it, so the
+  rests of the units and their limit of 40,000 cells (the rest of `pzl_cpr`
+  was 597 cells under it on earlier RTL) are not checked.
+* The whole large build is 421,432 cells against a guide of about
   150,000. Carrying the detector's loop configuration with the token through
   23 stages costs about 1,400 flops.
 * Mutant m06 (an enable stuck at 1 in the Farrow filter) is waived: eqy
   proved 165 of 166 partitions and left the multiplier partition undecided.
-* Formal: isolation is proved at `pzl_ctx` only, to 8 and 12 cycles. No
-  two-copy harness of a unit in front of `pzl_ctx` and no abstracted proof
-  of the whole chain was written, so the isolation of those units rests on
-  `tb-isolation`. Sequence continuity, drops, FIFO writes and reads and
-  beat content are proved unbounded on `pzl_ctx_egress` at a FIFO depth of
-  2 and a 3-bit sequence number only, and at the product sizes they are
-  bounded to 11 and 12 cycles on `pzl_ctx` without a full FIFO, drop or
-  sequence wrap. The
-  detector's read-modify-write spacing has no proof (the carrier loop's
-  proof assumes the detector's output spacing), and five of the eight new
-  spacing properties were not shown to fail on a planted fault. Two
-  attempts were made.
-* The sequence difference after drops can count at most 65,535 dropped
-  symbols in the 16-bit `SEQ`. The interface specification does not state
-  this limit.
+* Formal: the two-copy isolation harnesses of `pzl_cpr` and `pzl_demap`
+  do not close by induction (`make formal-isoback-cpr`,
+  `make formal-isoback-demap` stay undecided and are not part of
+  `make formal`), and a bounded check of the carrier loop harness reached
+  only 8 cycles in 7 minutes, so the isolation of these two units rests on
+  `tb-isolation` and the unit tests. No abstracted proof of the whole chain
+  was attempted. The isolation proofs of `pzl_interp` and `pzl_ted` fix
+  carrier A to carrier 2. Under output backpressure the isolation of the
+  beats of `pzl_ctx` is bounded to 8 cycles. Sequence continuity is proved
+  at a FIFO depth of 2 and a 3-bit sequence number and argued, not proved,
+  for the product's 16 and 16 bits. The `2N` spacing of one carrier's
+  on-time interpolants at the detector input is assumed in the detector
+  proof and checked only in simulation.
 * `make coverage` counts the top-level tests only.
 * `verible-verilog-format` crashes on the detector and carrier loop files,
   which are formatted by hand.
