@@ -173,6 +173,7 @@ configuration moved into per-carrier arrays, and were not run again.
 This is the one list of known issues, missed targets and features not yet
 built. Tests that are expected to fail are also named in
 `dv/known_issues.txt` for the test runner.
+
 * Lock-time target missed with mu = 1 (`tgt-carrier-lock`,
   `tgt-lock-short`, `tgt-carrier-onset`): at roll-off 0.1, 63 of 64 trials
   lock within 8,000 symbols, but 3,468 symbols have both lock bits set
