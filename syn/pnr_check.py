@@ -18,6 +18,7 @@ def main():
     parser.add_argument("--logs", required=True)
     parser.add_argument("--results", required=True)
     parser.add_argument("--corners", default="WC BC")
+    parser.add_argument("--macro", default="0")
     args = parser.parse_args()
 
     out = Path(args.out)
@@ -79,8 +80,10 @@ def main():
                 if float(value) < 0:
                     failures.append(f"{check} slack {value} ps at {corner}")
 
-        # the block's earliest register launch must support the minimum
-        # input delay that every block assumes of its neighbours
+        # the earliest register launch of a block that drives other units
+        # must support the minimum input delay that every block assumes of
+        # its neighbours, and a sub-block drives only the rest of its unit,
+        # whose own layout times those paths against the sub-block's model
         sdc = read(Path(__file__).with_name("constraints.sdc")) or ""
         match = re.search(r"^set input_delay_min\s+(\d+)", sdc, re.MULTILINE)
         earliest = values.get(("launch", "earliest"))
@@ -92,7 +95,7 @@ def main():
             result["launch_earliest"] = round(float(earliest), 1)
             result["launch_insertion"] = round(float(values.get(("launch", "insertion"), "nan")), 1)
             result["launch_register"] = values.get(("launch", "register"))
-            if float(earliest) < int(match.group(1)):
+            if args.macro != "1" and float(earliest) < int(match.group(1)):
                 failures.append(f"earliest launch {float(earliest):.1f} ps is below the minimum input delay {match.group(1)} ps")
 
     synth_stat = read(Path(args.reports) / "synth_stat.txt")
