@@ -497,8 +497,11 @@ the same clock tree, which cannot come earlier than that block's clock
 insertion delay plus its register's clock-to-output. ``syn/pnr_corners.tcl``
 reports the earliest register launch of every laid-out block at the fast
 corner (clock arrival at the register plus its minimum clock-to-output, on
-the extracted parasitics), and ``syn/pnr_check.py`` fails a block whose
-earliest launch is below the minimum input delay of ``syn/constraints.sdc``.
+the extracted parasitics), and ``syn/pnr_check.py`` fails a unit or the rest of a unit whose earliest
+launch is below the minimum input delay of ``syn/constraints.sdc``. A
+sub-block drives only the rest of its own unit, whose layout times those
+paths against the sub-block's timing model, so its figure is reported and
+not checked.
 The figures of the laid-out blocks are in `Layout results`_.
 
 Sub-blocks as macros
