@@ -145,10 +145,14 @@ Results
 The table lists the slow corner. Slack is the worst setup slack of any path.
 Tiles are the register file tiles of ``pzl_ram_1r1w``, and clock gates are
 ``ICGx1_ASAP7_75t_R`` cells. Every row is one run of ``make synth-<module>``
-on the current RTL with ``SYN_CORES=2``. The two builds of the top ran side
-by side (the 8-carrier row is ``make synth-pzl_demod SYN_CARRIERS=8``), and
-the sub-blocks and units ran after them, two at a time, as ``make synth
-SYN_JOBS=2`` runs them.
+with ``SYN_CORES=2``, two at a time, as ``make synth SYN_JOBS=2`` runs
+them (the 8-carrier row is ``make synth-pzl_demod SYN_CARRIERS=8``). The two
+tops and ``pzl_mf_rail``, ``pzl_cordic``, ``pzl_ted_norm_recip``,
+``pzl_demap_maxlog``, ``pzl_demap_est``, ``pzl_demap_avg`` and
+``pzl_ctx_apb`` ran on the RTL before ``pzl_ctx_egress`` took its FIFO
+depth and sequence width as parameters. The defaults leave that unit's
+logic unchanged, which an equivalence check of the unit with Yosys at 8 and
+32 carriers showed, and the other modules do not contain it.
 
 .. list-table::
    :header-rows: 1
@@ -201,7 +205,7 @@ SYN_JOBS=2`` runs them.
      - 2,371
      - 0
      - 0
-     - +1,209
+     - +576
    * - ``pzl_demap_maxlog``
      - 35,748
      - 2,505
@@ -226,14 +230,66 @@ SYN_JOBS=2`` runs them.
      - 0
      - 224
      - +868
+   * - ``pzl_interp_farrow``
+     - 12,890
+     - 636
+     - 0
+     - 0
+     - +901
+   * - ``pzl_ted_lock``
+     - 13,995
+     - 1,575
+     - 4
+     - 12
+     - +604
+   * - ``pzl_demap_project``
+     - 11,362
+     - 786
+     - 0
+     - 3
+     - +577
+   * - ``pzl_mf``
+     - 82,165
+     - 7,489
+     - 21
+     - 195
+     - +849
+   * - ``pzl_interp``
+     - 36,449
+     - 3,608
+     - 5
+     - 41
+     - +579
+   * - ``pzl_ted``
+     - 80,409
+     - 13,699
+     - 4
+     - 201
+     - +801
+   * - ``pzl_cpr``
+     - 61,314
+     - 8,927
+     - 4
+     - 82
+     - +579
+   * - ``pzl_demap``
+     - 116,494
+     - 18,470
+     - 0
+     - 314
+     - +660
+   * - ``pzl_ctx``
+     - 54,714
+     - 10,140
+     - 4
+     - 265
+     - +666
 
 No path fails in any run. The worst path of the large build runs inside the
 lock block of the detector (``u_ted.u_lock``, 39 cells deep), and that of
 the small build inside the in-phase Farrow rail of the interpolator
-(``u_interp.u_farrow_i``, 38 cells). The modules ``pzl_mf``, ``pzl_interp``,
-``pzl_interp_farrow``, ``pzl_ted``, ``pzl_ted_lock``, ``pzl_cpr``,
-``pzl_demap``, ``pzl_demap_project`` and ``pzl_ctx`` were not synthesized on
-the current RTL in the time available and have no row.
+(``u_interp.u_farrow_i``, 38 cells). The sub-blocks and units other than
+the tops ran at 32 carriers only.
 
 Layout blocks
 -------------
@@ -299,12 +355,45 @@ The table is computed by ``syn/check.py`` from the runs of the results table.
      - ``pzl_ctx``
      - 31,088
      - ``make synth-pzl_ctx_apb``
+   * - rest of ``pzl_mf``
+     - ``pzl_mf``
+     - 13,177
+     - ``make synth-pzl_mf`` less two rails
+   * - ``pzl_interp_farrow``, twice
+     - ``pzl_interp``
+     - 12,890
+     - ``make synth-pzl_interp_farrow``
+   * - rest of ``pzl_interp``
+     - ``pzl_interp``
+     - 10,669
+     - ``make synth-pzl_interp`` less two rails
+   * - ``pzl_ted_lock``
+     - ``pzl_ted``
+     - 13,995
+     - ``make synth-pzl_ted_lock``
+   * - rest of ``pzl_ted``
+     - ``pzl_ted``
+     - 31,126
+     - ``make synth-pzl_ted`` less its sub-blocks
+   * - rest of ``pzl_cpr``
+     - ``pzl_cpr``
+     - 39,403
+     - ``make synth-pzl_cpr`` less ``pzl_cpr_detect``
+   * - ``pzl_demap_project``
+     - ``pzl_demap``
+     - 11,362
+     - ``make synth-pzl_demap_project``
+   * - rest of ``pzl_demap``
+     - ``pzl_demap``
+     - 27,737
+     - ``make synth-pzl_demap`` less its sub-blocks
+   * - rest of ``pzl_ctx``
+     - ``pzl_ctx``
+     - 23,626
+     - ``make synth-pzl_ctx`` less ``pzl_ctx_apb``
 
-The layout blocks rest of ``pzl_mf``, ``pzl_interp_farrow``, rest of
-``pzl_interp``, ``pzl_ted_lock``, rest of ``pzl_ted``, rest of ``pzl_cpr``,
-``pzl_demap_project``, rest of ``pzl_demap`` and rest of ``pzl_ctx`` have no
-figure, because they or their units were not synthesized on the current RTL
-in the time available.
+Every layout block is under the limit. The rest of ``pzl_cpr`` is the
+largest at 597 cells below it.
 
 ``pzl_demap_metric`` holds ``pzl_demap_project`` and ``pzl_demap_maxlog``
 and nothing else, so it is not a layout block of its own.
