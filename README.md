@@ -155,9 +155,9 @@ configuration moved into per-carrier arrays, and were not run again.
 | Carrier lock after loss of signal | falls within the stated bound | 134 symbols at the reset `CLOCK` on 8 of 8 carriers | `unit-cpr` |
 | Noise for 20,000 symbols, then signal | locks within the lock-time target, no false lock | 8 of 8 lock, slowest 3,077 symbols; the three mu = 1 trials have 931 false-lock symbols | `tgt-carrier-onset` (small build) |
 | Es/N0 and frequency readback | against the generator's truth | ESN0 within 0.67 dB from 6 to 18 dB, FREQ within 4e-5 turn per symbol | `tgt-estimator` (small build) |
-| Clock at the slow corner, before placement | 2,353 ps | +570 ps at the top at 32 carriers and +574 ps at 8 carriers; every layout block synthesized on its own positive (lowest `pzl_demap_maxlog` +369 ps) | `make synth-pzl_demod`, `make synth-pzl_demod SYN_CARRIERS=8`, `make synth-<block>` |
+| Clock at the slow corner, before placement | 2,353 ps | +570 ps at the top at 32 carriers and +574 ps at 8 carriers; every unit and layout sub-block positive at 32 carriers (lowest `pzl_demap_maxlog` +369 ps) | `make synth-pzl_demod`, `make synth-pzl_demod SYN_CARRIERS=8`, `make synth-<module>` |
 | Cells, large build | about 150,000 (guide) | 421,432 (63,916 flops, 38 tiles, 1,171 clock gates); small build 353,871 (48,802 flops, 22 tiles, 665 clock gates) | `make synth-pzl_demod` |
-| Cells per layout block, 32 carriers | at most 40,000 | `pzl_ingress` 9,299, `pzl_mf_rail` 34,494, `pzl_cordic` 19,377, `pzl_ted_norm_recip` 15,911, `pzl_cpr_detect` 21,911, `pzl_demap_maxlog` 35,748, `pzl_demap_est` 25,434, `pzl_demap_avg` 16,213, `pzl_ctx_apb` 31,088; the units, and so the rests, and `pzl_interp_farrow`, `pzl_ted_lock` and `pzl_demap_project` were not synthesized on this RTL | `make synth-<block>`, `syn/check.py` |
+| Cells per layout block, 32 carriers | at most 40,000 | `pzl_ingress` 9,299, `pzl_mf_rail` 34,494 twice (rest of `pzl_mf` 13,177), `pzl_interp_farrow` 12,890 twice (rest of `pzl_interp` 10,669), `pzl_ted_lock` 13,995, `pzl_cordic` 19,377, `pzl_ted_norm_recip` 15,911 (rest of `pzl_ted` 31,126), `pzl_cpr_detect` 21,911 (rest of `pzl_cpr` 39,403), `pzl_demap_project` 11,362, `pzl_demap_maxlog` 35,748, `pzl_demap_est` 25,434, `pzl_demap_avg` 16,213 (rest of `pzl_demap` 27,737), `pzl_ctx_apb` 31,088 (rest of `pzl_ctx` 23,626) | `make synth-<module>`, `syn/check.py` |
 | Layout of `pzl_ingress`, 32 carriers | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passed: no DRC violation, WC setup +1,023 ps and hold +21 ps, BC setup +1,349 ps and hold +12 ps (25,126 instances) | `make pnr PNR_BLOCKS=pzl_ingress` |
 | Layout of `pzl_mf_rail`, 32 carriers | same | passed: no DRC violation, WC setup +802 ps and hold +31 ps, BC setup +1,417 ps and hold +16 ps (86,261 instances with fill and taps) | `make pnr PNR_BLOCKS=pzl_mf_rail` |
 | Synthesized netlist leaves reset from unknown state in Icarus | every control output known | passed on the large build (100 s) and the small build (69 s) | `make gl-reset GL_CARRIERS=32`, `GL_CARRIERS=8` |
@@ -232,11 +232,6 @@ built. Tests that are expected to fail are also named in
 * `make gl-test` was not run on the current RTL. Its last pass was on the
   RTL from before the half-symbol hop, the folded frequency detector and the
   passband Farrow filter.
-* `make synth` on the current RTL covered the two tops and nine of the
-  twelve layout sub-blocks. The seven units and `pzl_interp_farrow`,
-  `pzl_ted_lock` and `pzl_demap_project` were not synthesized on it, so the
-  rests of the units and their limit of 40,000 cells (the rest of `pzl_cpr`
-  was 597 cells under it on earlier RTL) are not checked.
 * The whole large build is 421,432 cells against a guide of about
   150,000. Carrying the detector's loop configuration with the token through
   23 stages costs about 1,400 flops.
