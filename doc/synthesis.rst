@@ -647,13 +647,14 @@ are checked in the macro's own run.
 Layout results
 ~~~~~~~~~~~~~~
 
-The table lists every layout that passed ``syn/pnr_check.py``. Cells are
-those of the flow's own synthesis, and instances include fill and tap
-cells.
+The table lists the layouts of the current RTL. Cells are those of the
+flow's own synthesis, instances include fill and tap cells, and the
+earliest launch is the fast-corner figure of `Layout`_. Every run used
+``PNR_CORES=4`` on a shared machine with other runs beside it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 7 15 15 10 10 27
+   :widths: 16 6 14 14 8 9 9 24
 
    * - Block (32 carriers)
      - DRC
@@ -661,44 +662,38 @@ cells.
      - BC setup / hold (ps)
      - Cells
      - Instances
+     - Earliest launch (ps)
      - Make target and note
-   * - ``pzl_ingress``
+   * - ``pzl_cpr_detect``
      - 0
-     - +1,023 / +21
-     - +1,349 / +12
-     - 9,299
-     - 25,126
-     - ``make pnr PNR_BLOCKS=pzl_ingress PNR_CORES=2``, 11,088 s of flow
-       on a shared machine
-   * - ``pzl_mf_rail``
+     - +453 / +34
+     - +1,244 / +22
+     - 21,911
+     - 56,824
+     - 83.7
+     - ``make pnr-pzl_cpr_detect``, a sub-block, 3,815 s of flow
+   * - ``pzl_cordic``
      - 0
-     - +802 / +31
-     - +1,417 / +16
-     - 34,494
-     - 86,261
-     - ``make pnr PNR_BLOCKS=pzl_mf_rail``, laid out whole with routing up
-       to M7, before the macro flow
+     - +1,173 / +86
+     - +1,718 / +40
+     - 19,377
+     - 47,380
+     - 121.2
+     - ``make pnr-pzl_cordic`` with a minimum input delay of 450 ps, before
+       the constraint moved to 100 ps, 3,931 s of flow
 
-Before its stage banks were gated and with a minimum input delay of 50 ps,
-``pzl_ingress`` had passed with WC setup +1,051 ps and hold +31 ps, BC
-setup +1,273 ps and hold +24 ps and 27,888 instances. No other block has
-passed layout. The run of ``pzl_mf_rail`` as a macro was stopped in
-detailed routing, because it could not have finished in the time
-available, so neither a routed macro of the rail nor a rest of any unit
-exists yet. ``pzl_ted_norm_recip``, ``pzl_cordic``, ``pzl_ctx_apb``,
-``pzl_demap_project``, ``pzl_demap_avg``, ``pzl_demap_est`` and
-``pzl_demap_maxlog`` were not laid out. The macro flow was checked as far
-as the floorplan of the rest of ``pzl_mf``, with abstracts of the rail
-taken after its clock tree synthesis (``ABSTRACT_SOURCE`` = ``4_cts``).
-Synthesis left the two rails as black boxes without parameters (14,899
-cells with the 21 tiles and the 2 rails), macro placement put the 23
-macros in a die of 269 by 269 um, and the power grid joined the rails at
-M5 to M6 and the tiles at M4 to M5. Placement, routing and timing of the
-rest were not run.
+The ``pzl_cordic`` row does not meet the rule of one constraint file for
+every block, because its hold checks at the inputs used 450 ps, and it was
+not run again with 100 ps. ``pzl_ingress`` and ``pzl_mf_rail`` (laid out
+whole with routing up to M7) passed on this RTL with the earlier 450 ps
+and were not run again either.
 
-The minimum input delay of 450 ps remains an assumption for a block laid
-out on its own. In the rest of a unit the hold checks at the macro pins
-use the macros' models and the real clock tree of the rest, so a passed
-rest will check the assumption for the paths into its sub-blocks. No
-layout of the assembled top checks it for the units.
-
+``pzl_ctx_apb`` has about 11,600 ports, because every carrier's shadow
+fields and readback values cross its boundary. Sized by its cells at 40%
+utilization, its die of 107 um gives the pin placer 4,388 positions, and
+the flow stops at pin placement. With a die of 308 um (5% utilization) the
+pins fit, but global routing left a setup slack of -313 ps on the paths to
+``prdata`` across the die, and that run was stopped. The present
+configuration places the pins one track apart on a die of 150 um (20%
+utilization). No other block and no rest of a unit has been laid out on
+this RTL.
