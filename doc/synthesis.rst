@@ -678,7 +678,7 @@ earliest launch is the fast-corner figure of `Layout`_. Every run used
      - +1,718 / +40
      - 19,377
      - 47,380
-     - 121.2
+     - at least 121.2
      - ``make pnr-pzl_cordic`` with a minimum input delay of 450 ps, before
        the constraint moved to 100 ps, 3,931 s of flow
 
