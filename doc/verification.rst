@@ -3225,17 +3225,17 @@ of ``make formal`` and is listed in the known issues of README.
 Running
 ~~~~~~~
 
-``make formal`` removes ``build/formal``, runs the tasks with
-``FORMAL_JOBS`` (2) in parallel and prints one line per property with its
+``make formal`` removes ``build/formal``, runs the 39 tasks with
+``FORMAL_JOBS`` in parallel (the number of cores, at most six) and prints one line per property with its
 result and scope, for example ``formal: commit-commit pzl_formal_pending
 PASS, unbounded, k-induction over 2 cycles``. It fails when any run fails,
 ends in an error or a time-out (420 s per task), or leaves a property
 without a result. An induction that does not close is reported by
 SymbiYosys as ``UNKNOWN`` and fails too. Each run's log and counterexample
-are in ``build/formal/<run>``. The wall-clock time of the whole
-``make formal`` on an otherwise idle machine is given in README with the CI
-time. On the loaded machine, with two layouts and other runs beside it, the
-runs took the times listed in the table of results.
+are in ``build/formal/<run>``. In ``.ci/run`` on the 8-core machine, with
+two layouts and synthesis runs beside it, the 39 runs took 6.7 minutes of
+wall-clock time with six jobs. The run times in the table of results were
+measured one run at a time on the same loaded machine.
 
 Planted faults
 ~~~~~~~~~~~~~~

@@ -164,8 +164,8 @@ configuration moved into per-carrier arrays, and were not run again.
 | Dynamic power, 4 of 32 carriers enabled against 32 of 32 | under 35% | 16.9% (46.95 against 277.64 mW, typical corner, unplaced hierarchical netlist, activity of 98.0% of the flops and every clock gate, tile and port from the RTL simulation's VCD, the rest propagated by OpenSTA) | `make power` |
 | Mutants | every one killed, proved equivalent or waived (at most two) | 29 killed, 1 waived (m23, whose line left the RTL with the signed-digit Farrow taps, was replaced by the new draw m42) | `make mutants` |
 | Line and branch coverage of the RTL over the top-level tests | at least 90% each, every cover point hit | 99.1% of lines (2,442 of 2,465), 97.5% of branches (803 of 824), 25 of 25 cover points, one exclusion | `make coverage` |
-| Formal, small build | SymbiYosys proves carrier isolation and sequence continuity at two carriers | isolation proved unbounded on two copies of `pzl_ingress`, `pzl_mf`, `pzl_interp`, `pzl_ted` and `pzl_ctx` (beats under backpressure bounded to 8 cycles), not closed for `pzl_cpr` and `pzl_demap`; sequence continuity, drops, FIFO writes and reads and beat content proved unbounded on `pzl_ctx_egress` at FIFO depth 2 and a 3-bit sequence number, with covers of a full FIFO, a drop and a sequence wrap; commit rules, shadow lock and the read-modify-write and token spacing of every unit in front of `pzl_ctx` proved unbounded | `make formal` |
-| CI wall time on this machine (8 cores) | about half an hour | 43.0 minutes for the whole of `.ci/run` on a clean clone, with a lower-priority layout and target runs beside it; the mutant run (15.5 minutes) ends the tests, and the 23 formal runs follow coverage | `.ci/run` |
+| Formal, small build | SymbiYosys proves carrier isolation and sequence continuity at two carriers | isolation proved unbounded on two copies of `pzl_ingress`, `pzl_mf`, `pzl_interp`, `pzl_ted` and `pzl_ctx` (beats under backpressure bounded to 8 cycles), not closed for `pzl_cpr` and `pzl_demap`; sequence continuity, drops, FIFO writes and reads and beat content proved unbounded on `pzl_ctx_egress` at FIFO depth 2 and a 3-bit sequence number, with covers of a full FIFO, a drop and a sequence wrap; commit rules, shadow lock and the read-modify-write and token spacing of every unit in front of `pzl_ctx` proved unbounded; 39 runs pass | `make formal` |
+| CI wall time on this machine (8 cores) | about half an hour | 71.0 minutes for the whole of `.ci/run` on a clean clone with an empty HOME, with two layouts and synthesis runs beside it; the mutant run (30 minutes) ends the tests, and the 39 formal runs follow coverage in 6.7 minutes with six jobs. It was not measured on an idle machine | `.ci/run` |
 
 ## Known issues
 
