@@ -695,5 +695,6 @@ the flow stops at pin placement. With a die of 308 um (5% utilization) the
 pins fit, but global routing left a setup slack of -313 ps on the paths to
 ``prdata`` across the die, and that run was stopped. The present
 configuration places the pins one track apart on a die of 150 um (20%
-utilization). No other block and no rest of a unit has been laid out on
-this RTL.
+utilization). There the first iteration of detailed routing reached 80%
+with 11,115 violations after about 70 minutes, and the run was stopped. No
+other block and no rest of a unit has been laid out on this RTL.

@@ -227,9 +227,11 @@ built. Tests that are expected to fail are also named in
   `pzl_cpr_detect` behind its stage clock gate, at least 121.2 ps for
   `pzl_cordic`). `pzl_ctx_apb` is limited by its 11,600 ports: at 5%
   utilization global routing left -313 ps of setup slack on the paths to
-  `prdata`, and the run with the pins one track apart on a 150 um die had
-  not finished. Two attempts were made at it, and the reduction of its ports
-  (the shadow selection moved into the block) is the fix proposed. The
+  `prdata`, and with the pins one track apart on a 150 um die the first
+  iteration of detailed routing reached 80% with 11,115 violations after
+  about 70 minutes, and the run was stopped. Two attempts were made at it.
+  Fewer ports, for example one carrier's shadow word selected inside the
+  block for the unit that loads it, is the proposed fix. The
   rests of the units around their sub-blocks' abstracts have not been
   routed.
 * `make gl-test` was not run on the current RTL. Its last pass was on the
