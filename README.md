@@ -255,6 +255,9 @@ built. Tests that are expected to fail are also named in
   for the product's 16 and 16 bits. The `2N` spacing of one carrier's
   on-time interpolants at the detector input is assumed in the detector
   proof and checked only in simulation.
+* CI time: `.ci/run` took 71.0 minutes on the 8-core machine with two
+  layouts and synthesis runs beside it, against the aim of about half an
+  hour. It was not measured on an idle machine or on two cores.
 * `make coverage` counts the top-level tests only.
 * `verible-verilog-format` crashes on the detector and carrier loop files,
   which are formatted by hand.
