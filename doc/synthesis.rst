@@ -557,13 +557,14 @@ error, on the testbench watchdog and when a test exceeds
      - Passed, every control output known and low in reset, ``ID`` read (69 s)
    * - ``random_qpsk``, small build
      - ``make gl-test``
-     - Not run
+     - Passed, 13,749 beats matched, no drop
    * - ``random_mixed``, small build
      - ``make gl-test``
-     - Not run
+     - Passed, 13,508 beats matched, no drop
 
-``make gl-test`` has not been run on the current netlist. The wall times of
-``make gl-reset`` include the Icarus compile.
+The wall times of ``make gl-reset`` include the Icarus compile. The
+Verilator build of ``make gl-test`` took 29 minutes and each test about one
+minute on the shared machine.
 
 Layout
 ------
@@ -697,4 +698,11 @@ pins fit, but global routing left a setup slack of -313 ps on the paths to
 configuration places the pins one track apart on a die of 150 um (20%
 utilization). There the first iteration of detailed routing reached 80%
 with 11,115 violations after about 70 minutes, and the run was stopped. No
-other block and no rest of a unit has been laid out on this RTL.
+other block has been laid out on this RTL.
+
+The rest of ``pzl_cpr`` (40,091 cells with the macro of ``pzl_cpr_detect``
+black-boxed) was taken through the macro flow around the abstract of the
+routed ``pzl_cpr_detect``. Global routing ended with 468 overflows, 410 of
+them on M6, on a die of 193 um at an average use of 17% of the routing
+resources, so the congestion sits at the macro, and the run stopped there
+after 4,889 s.

@@ -160,7 +160,7 @@ configuration moved into per-carrier arrays, and were not run again.
 | Cells per layout block, 32 carriers | at most 40,000 | `pzl_ingress` 9,299, `pzl_mf_rail` 34,494 twice (rest of `pzl_mf` 13,177), `pzl_interp_farrow` 12,890 twice (rest of `pzl_interp` 10,669), `pzl_ted_lock` 13,995, `pzl_cordic` 19,377, `pzl_ted_norm_recip` 15,911 (rest of `pzl_ted` 31,126), `pzl_cpr_detect` 21,911 (rest of `pzl_cpr` 39,403), `pzl_demap_project` 11,362, `pzl_demap_maxlog` 35,748, `pzl_demap_est` 25,434, `pzl_demap_avg` 16,213 (rest of `pzl_demap` 27,737), `pzl_ctx_apb` 31,088 (rest of `pzl_ctx` 23,626) | `make synth-<module>`, `syn/check.py` |
 | Layout, 32 carriers, one config and SDC | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | `pzl_cpr_detect` passed (no DRC violation, WC +453 / +34 ps, BC +1,244 / +22 ps setup / hold); `pzl_cordic` passed with the earlier minimum input delay of 450 ps (WC +1,173 / +86 ps, BC +1,718 / +40 ps) and was not run again with 100 ps; the other sixteen layout blocks have no passed layout with the present constraints | `make pnr-<module>` |
 | Synthesized netlist leaves reset from unknown state in Icarus | every control output known | passed on the large build (100 s) and the small build (69 s) | `make gl-reset GL_CARRIERS=32`, `GL_CARRIERS=8` |
-| Synthesized small build against the bit-exact model | every beat matches | `random_qpsk` and `random_mixed`, 13,749 and 13,509 beats matched (RTL before the hop, the folded detector and the passband Farrow filter; 1,805 s) | `make gl-test` |
+| Synthesized small build against the bit-exact model | every beat matches | `random_qpsk` and `random_mixed`, 13,749 and 13,508 beats matched (build 29 minutes, each test about one minute) | `make gl-test` |
 | Dynamic power, 4 of 32 carriers enabled against 32 of 32 | under 35% | 16.9% (46.95 against 277.64 mW, typical corner, unplaced hierarchical netlist, activity of 98.0% of the flops and every clock gate, tile and port from the RTL simulation's VCD, the rest propagated by OpenSTA) | `make power` |
 | Mutants | every one killed, proved equivalent or waived (at most two) | 29 killed, 1 waived (m23, whose line left the RTL with the signed-digit Farrow taps, was replaced by the new draw m42) | `make mutants` |
 | Line and branch coverage of the RTL over the top-level tests | at least 90% each, every cover point hit | 99.1% of lines (2,442 of 2,465), 97.5% of branches (803 of 824), 25 of 25 cover points, one exclusion | `make coverage` |
@@ -232,11 +232,9 @@ built. Tests that are expected to fail are also named in
   about 70 minutes, and the run was stopped. Two attempts were made at it.
   Fewer ports, for example one carrier's shadow word selected inside the
   block for the unit that loads it, is the proposed fix. The
-  rests of the units around their sub-blocks' abstracts have not been
-  routed.
-* `make gl-test` was not run on the current RTL. Its last pass was on the
-  RTL from before the half-symbol hop, the folded frequency detector and the
-  passband Farrow filter.
+  rest of `pzl_cpr`, laid out around the abstract of `pzl_cpr_detect`,
+  stopped at global routing with 468 overflows, 410 of them on M6 at the
+  macro. No other rest has been laid out.
 * The whole large build is 421,432 cells against a guide of about
   150,000. Carrying the detector's loop configuration with the token through
   23 stages costs about 1,400 flops.
