@@ -155,6 +155,7 @@ configuration moved into per-carrier arrays, and were not run again.
 | Carrier lock after loss of signal | falls within the stated bound | 134 symbols at the reset `CLOCK` on 8 of 8 carriers | `unit-cpr` |
 | Noise for 20,000 symbols, then signal | locks within the lock-time target, no false lock | 8 of 8 lock, slowest 3,077 symbols; the three mu = 1 trials have 931 false-lock symbols | `tgt-carrier-onset` (small build) |
 | Es/N0 and frequency readback | against the generator's truth | ESN0 within 0.67 dB from 6 to 18 dB, FREQ within 4e-5 turn per symbol | `tgt-estimator` (small build) |
+| Lock of 16-APSK at 18 dB from the frequency acquisition limit with the opposite offset (design review DR-22), 32 trials | 95% lock within 8,000 symbols, no false lock | 24 of 32 (median 5,846 symbols, the other eight 8,112 to 11,164), no false lock | `tgt-dr22` (small build) |
 | Clock at the slow corner, before placement | 2,353 ps | +570 ps at the top at 32 carriers and +574 ps at 8 carriers; every unit and layout sub-block positive at 32 carriers (lowest `pzl_demap_maxlog` +369 ps) | `make synth-pzl_demod`, `make synth-pzl_demod SYN_CARRIERS=8`, `make synth-<module>` |
 | Cells, large build | about 150,000 (guide) | 421,432 (63,916 flops, 38 tiles, 1,171 clock gates); small build 353,871 (48,802 flops, 22 tiles, 665 clock gates) | `make synth-pzl_demod` |
 | Cells per layout block, 32 carriers | at most 40,000 | `pzl_ingress` 9,299, `pzl_mf_rail` 34,494 twice (rest of `pzl_mf` 13,177), `pzl_interp_farrow` 12,890 twice (rest of `pzl_interp` 10,669), `pzl_ted_lock` 13,995, `pzl_cordic` 19,377, `pzl_ted_norm_recip` 15,911 (rest of `pzl_ted` 31,126), `pzl_cpr_detect` 21,911 (rest of `pzl_cpr` 39,403), `pzl_demap_project` 11,362, `pzl_demap_maxlog` 35,748, `pzl_demap_est` 25,434, `pzl_demap_avg` 16,213 (rest of `pzl_demap` 27,737), `pzl_ctx_apb` 31,088 (rest of `pzl_ctx` 23,626) | `make synth-<module>`, `syn/check.py` |
