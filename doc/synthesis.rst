@@ -673,6 +673,22 @@ earliest launch is the fast-corner figure of `Layout`_. Every run used
      - 56,824
      - 83.7
      - ``make pnr-pzl_cpr_detect``, a sub-block, 3,815 s of flow
+   * - ``pzl_interp_farrow``
+     - 0
+     - +762 / +27
+     - +1,532 / +42
+     - 12,890
+     - 32,831
+     - 99.0
+     - ``make pnr-pzl_interp_farrow``, a sub-block, 2,256 s of flow
+   * - ``pzl_demap_project``
+     - 0
+     - +492 / +18
+     - +1,262 / +16
+     - 11,362
+     - 28,169
+     - 147.0
+     - ``make pnr-pzl_demap_project``, a sub-block, 2,142 s of flow
    * - ``pzl_cordic``
      - 0
      - +1,173 / +86
@@ -698,7 +714,7 @@ pins fit, but global routing left a setup slack of -313 ps on the paths to
 configuration places the pins one track apart on a die of 150 um (20%
 utilization). There the first iteration of detailed routing reached 80%
 with 11,115 violations after about 70 minutes, and the run was stopped. No
-other block has been laid out on this RTL.
+other block has been laid out on this RTL with the present constraints.
 
 The rest of ``pzl_cpr`` (40,091 cells with the macro of ``pzl_cpr_detect``
 black-boxed) was taken through the macro flow around the abstract of the
