@@ -217,10 +217,11 @@ Commit bounds
 ~~~~~~~~~~~~~
 
 The bounds below give the last cycle in which ``COMMIT[c]`` may read 1 for a
-commit written in cycle ``t``. The marked bounds assume ``STEP`` of at most
-2.0, so that every five consecutive samples of a carrier contain an on-time
-interpolant, and no resync. ``L`` is the cycle count from acceptance to the
-FIFO write, which is below ``DRAIN``.
+commit written in cycle ``t``. The marked bounds assume no resync. The
+interpolator clamps its period ``W`` = ``STEP + CORR`` below 4.0, so every
+eight consecutive samples of a carrier contain an on-time interpolant. ``L``
+is the cycle count from acceptance to the FIFO write, which is below
+``DRAIN``.
 
 .. list-table::
    :header-rows: 1
@@ -239,28 +240,29 @@ FIFO write, which is below ``DRAIN``.
      - ``t + 210``
      - ``t + 258``
    * - Enabled, commit keeps it enabled
-     - ``t - 16 + 5N + DRAIN``
-     - ``t + 216``
-     - ``t + 336``
-   * - Enabled, commit disables it
-     - ``t - 16 + (7 + K_A) N + DRAIN``
-     - ``t + 256``
+     - ``t - 16 + 8N + DRAIN``
+     - ``t + 240``
      - ``t + 432``
+   * - Enabled, commit disables it
+     - ``t - 16 + (10 + K_A) N + DRAIN``
+     - ``t + 280``
+     - ``t + 528``
 
 For the marked rows, the marked sample ``n`` is accepted at most
-``N - 1 + 4N`` cycles after ``t + 1 - MARK_LEAD``. Its symbol reaches the FIFO
+``N - 1 + 7N`` cycles after ``t + 1 - MARK_LEAD``. Its symbol reaches the FIFO
 write ``L`` cycles later, and the ingress and matched filter report at sample
 ``n + K_A`` within ``K_A N + MARK_LEAD`` cycles of sample ``n``, which is
 also below ``DRAIN``. A disable then waits ``DRAIN`` cycles after the
 acceptance of sample ``n + K_A`` for its direct apply, and ``2N`` cycles more
 for the load window.
 
-A resync stops the flow of samples. Every cycle with ``ing_idle`` high
-extends the marked bounds by one cycle, and every return to alignment by a
-further ``N`` cycles, because the counter may adopt a new slot phase. Once
-``ing_idle`` has been high for ``DRAIN`` cycles the pipeline is empty, and the
-commit clears by direct apply, ``2N`` cycles after it. The checker counts the
-bounds in this form and adds the load window to the marked rows as well.
+A resync stops the flow of samples. Every cycle with ``ing_idle`` high from
+cycle ``t + 1 - MARK_LEAD`` on extends the marked bounds by one cycle, and
+every return to alignment by a further ``N`` cycles, because the counter may
+adopt a new slot phase. Once ``ing_idle`` has been high for ``DRAIN`` cycles
+the pipeline is empty, and the commit clears by direct apply, ``2N`` cycles
+after it. The checker counts the bounds in this form and adds the load window
+to the marked rows as well.
 
 Statistics and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~
