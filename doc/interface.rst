@@ -19,8 +19,10 @@ Clock and reset
 
 There is one clock, ``clk``, and one asynchronous active-low reset, ``rst_n``.
 The assertion of ``rst_n`` resets the block at once. Its release is
-synchronized, so the internal reset ends two rising edges of ``clk`` after
-``rst_n`` is sampled high. While the internal reset is asserted:
+synchronized. When ``rst_n`` is first high at the rising edge that ends cycle
+``c``, the internal reset ends with cycle ``c + 1``. ``pready`` is high from
+cycle ``c + 2``, unless an accepted ``RING`` write holds it low, and
+``s_axis_tready`` from cycle ``c + 3``. While the internal reset is asserted:
 
 * ``s_axis_tready``, ``pready``, ``m_axis_tvalid`` and ``irq`` are low,
 * a sample presented on ``s_axis`` is not accepted and is neither a gap nor a
@@ -28,10 +30,9 @@ synchronized, so the internal reset ends two rising edges of ``clk`` after
 * an APB access stays in its access phase and completes after reset, as an
   access that starts in the first cycle after reset does.
 
-``pready`` is high from the first cycle after the internal reset ends, so an
-access waiting in its access phase completes in that cycle.
-``s_axis_tready`` is registered and rises one cycle later. Samples presented
-before it rises are not accepted.
+An access waiting in its access phase completes in cycle ``c + 2``, or 24
+cycles later if it is an accepted ``RING`` write. Samples presented before
+``s_axis_tready`` rises are not accepted.
 
 Reset sets every register to its reset value, empties the output FIFOs,
 clears every counter and sequence number, disables every carrier and leaves
@@ -245,8 +246,11 @@ carrier in the cycle after the write completes.
 
 A carrier is *idle* when it is disabled and its last token has left the
 pipeline, which is ``DRAIN`` = 192 cycles after the cycle in which the sample
-that applied the disable was accepted. The pipeline is *empty* when no sample
-has been accepted for ``DRAIN`` cycles (unaligned counter or resync).
+that applied the disable was accepted. The pipeline is *empty* when for
+``DRAIN`` cycles the slot counter has been stopped by a resync or unaligned
+without an accepted sample. The count starts in the first cycle after the
+internal reset ends, and a resync counts from the second cycle after its
+``CTRL`` write completes.
 
 The commit of carrier ``c`` completes in one of two ways.
 

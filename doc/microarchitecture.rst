@@ -195,8 +195,9 @@ The flat vector widths use ``N = NUM_CARRIERS`` and ``S = SLOT_W``.
      - Gap and slot error events
    * - ``ing_aligned``, ``ing_resync_busy``, ``ing_idle``
      - out
-     - Status. ``ing_idle`` is high in every cycle in which no sample can be
-       accepted (unaligned or stopped)
+     - Status. ``ing_idle`` is high in the ``N - 1`` stopped cycles that
+       follow a ``ctx_resync`` cycle, and in every unaligned cycle without an
+       accepted sample
    * - ``ing_applied_valid``, ``ing_applied_slot[S-1:0]``
      - out
      - Marked apply done

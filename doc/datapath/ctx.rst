@@ -190,9 +190,9 @@ sample that applies the disable (``PZL_CTX_ING_REPORT_LAT``), so the carrier
 is idle exactly ``DRAIN`` cycles after that acceptance.
 
 The pipeline is empty in cycle ``x`` when ``ing_idle`` was high in each of
-the ``DRAIN`` cycles ``x - DRAIN`` to ``x - 1``. This relies on ``ing_idle``
-being low in every cycle in which a sample is accepted, including the cycle of
-the sample that aligns the counter.
+the ``DRAIN`` cycles ``x - DRAIN`` to ``x - 1``. Cycles in reset do not
+count. This relies on ``ing_idle`` being low in every cycle in which a sample
+is accepted, including the cycle of the sample that aligns the counter.
 
 Direct apply
 ~~~~~~~~~~~~
