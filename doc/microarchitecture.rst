@@ -197,7 +197,8 @@ The flat vector widths use ``N = NUM_CARRIERS`` and ``S = SLOT_W``.
      - out
      - Status. ``ing_idle`` is high in the ``N - 1`` stopped cycles that
        follow a ``ctx_resync`` cycle, and in every unaligned cycle without an
-       accepted sample
+       accepted sample. It is low in a ``ctx_resync`` cycle that finds the
+       counter aligned
    * - ``ing_applied_valid``, ``ing_applied_slot[S-1:0]``
      - out
      - Marked apply done

@@ -140,7 +140,8 @@ Status outputs
    * - ``ing_idle``
      - High in the ``N - 1`` stopped cycles that follow a ``ctx_resync``
        cycle, and in every unaligned cycle without an accepted sample. It
-       is low in every cycle in which a slot is processed. It does not
+       is low in every cycle in which a slot is processed, and so in a
+       ``ctx_resync`` cycle that finds the counter aligned. It does not
        depend on ``ctx_align_hold``, so an unaligned cycle that is held
        with a sample present reads as not idle
 
