@@ -474,7 +474,8 @@ module pzl_cpr #(
 
   // decisions, detectors and lock vote
   pzl_cpr_detect u_detect (
-      .stage_clk   (stage_clk),
+      .clk         (clk),
+      .stage_enable(stage_enable[PZL_CPR_WRITE_STAGE:2]),
       .mod_s1      (mod_s1),
       .ring_sum_s1 (ring_sum_s1),
       .clock_cfg_s1(clock_cfg_s1),

@@ -1,5 +1,6 @@
 module pzl_cpr_detect (
-    stage_clk,
+    clk,
+    stage_enable,
     mod_s1,
     ring_sum_s1,
     clock_cfg_s1,
@@ -41,7 +42,8 @@ module pzl_cpr_detect (
   localparam signed [PZL_CPR_FD_DIFF_W-1:0] FD_MAX = (1 <<< (PZL_CPR_FD_W - 1)) - 1;
   localparam signed [PZL_CPR_FD_DIFF_W-1:0] FD_MIN = -(1 <<< (PZL_CPR_FD_W - 1));
 
-  input wire [PZL_CPR_READBACK_STAGE:1] stage_clk;
+  input wire clk;
+  input wire [PZL_CPR_WRITE_STAGE:2] stage_enable;
 
   input wire [MOD_W-1:0] mod_s1;
   input wire [PZL_CPR_RING_SUM_W-1:0] ring_sum_s1;
@@ -64,6 +66,21 @@ module pzl_cpr_detect (
   output reg [PZL_CPR_FD_W-1:0] w_q_s14;
 
   genvar stage;
+
+  // the stages are gated here from clk on the unit's stage enables, so that the block's layout builds
+  // its clock tree from one pin and times the paths between stages with their real skew
+  wire [PZL_CPR_WRITE_STAGE:2] stage_clk;
+
+  generate
+    for (stage = 2; stage <= PZL_CPR_WRITE_STAGE; stage = stage + 1) begin : g_stage
+      pzl_clock_gate u_stage_gate (
+          .clk        (clk),
+          .enable     (stage_enable[stage]),
+          .test_enable(1'b0),
+          .gated_clk  (stage_clk[stage])
+      );
+    end
+  endgenerate
 
   // carried fields
   wire [MOD_W-1:0] mod_pipe[1:PZL_CPR_DECIDE_STAGE];
