@@ -45,16 +45,15 @@ export MACRO_PLACE_HALO = 2 2
 
 # macro flow of the platform: a sub-block keeps its routing and power grid
 # to M5, and its parent straps every macro from M6
-PZL_MACRO ?= 0
-PZL_PDN_DIR = $(FLOW_HOME)/platforms/asap7/openRoad/pdn
+export PZL_MACRO ?= 0
 ifeq ($(PZL_MACRO),1)
-export PDN_TCL = $(PZL_PDN_DIR)/BLOCK_grid_strategy.tcl
+export PDN_TCL = $(PZL_ROOT)/syn/pnr_pdn.tcl
 export MAX_ROUTING_LAYER = M5
 endif
 ifneq ($(strip $(PZL_SUBBLOCKS)),)
+export PDN_TCL = $(PZL_ROOT)/syn/pnr_pdn.tcl
 export SYNTH_BLACKBOXES = $(PZL_SUBBLOCKS)
 export SYNTH_CANONICALIZE_TCL = $(PZL_ROOT)/syn/pnr_blackbox.tcl
-export PDN_TCL = $(PZL_ROOT)/syn/pnr_pdn.tcl
 # the M5 and M6 core ring of that grid needs about 1.7 um outside the core
 export CORE_MARGIN = 2
 endif
