@@ -72,7 +72,7 @@ PY
     echo "generate_abstract $?" >> "$out/steps.txt"
   fi
 
-  python3 "$root/syn/pnr_check.py" --out "$out" --macro "$macro" \
+  python3 "$root/syn/pnr_check.py" --out "$out" \
     --reports "$work/reports/asap7/pzl_demod/$variant" \
     --logs "$work/logs/asap7/pzl_demod/$variant" \
     --results "$results/$variant"

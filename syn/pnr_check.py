@@ -18,7 +18,6 @@ def main():
     parser.add_argument("--logs", required=True)
     parser.add_argument("--results", required=True)
     parser.add_argument("--corners", default="WC BC")
-    parser.add_argument("--macro", default="0")
     args = parser.parse_args()
 
     out = Path(args.out)
@@ -70,9 +69,18 @@ def main():
                 result["parasitics"] = fields[1]
             elif len(fields) == 3:
                 values[(fields[0], fields[1])] = fields[2]
+        async_pins = values.get(("async", "pins"))
+        if async_pins is None or not async_pins.isdigit():
+            failures.append("no count of asynchronous reset and set pins")
+        else:
+            async_pins = int(async_pins)
+            result["async_pins"] = async_pins
         for corner in args.corners.split():
-            for check in ("setup", "hold"):
+            for check in ("setup", "hold", "recovery", "removal"):
                 value = values.get((corner, check))
+                if value == "none" and check in ("recovery", "removal") and async_pins == 0:
+                    result[f"{corner}_{check}_slack"] = "no asynchronous pins"
+                    continue
                 if value is None or value == "none":
                     failures.append(f"no {check} slack at {corner}")
                     continue
@@ -80,23 +88,38 @@ def main():
                 if float(value) < 0:
                     failures.append(f"{check} slack {value} ps at {corner}")
 
-        # the earliest register launch of a block that drives other units
-        # must support the minimum input delay that every block assumes of
-        # its neighbours, and a sub-block drives only the rest of its unit,
-        # whose own layout times those paths against the sub-block's model
+        # every block's outputs must support the minimum input delay that
+        # every block assumes of its neighbours
         sdc = read(Path(__file__).with_name("constraints.sdc")) or ""
         match = re.search(r"^set input_delay_min\s+(\d+)", sdc, re.MULTILINE)
-        earliest = values.get(("launch", "earliest"))
         if match is None:
             failures.append("no input_delay_min in constraints.sdc")
-        elif earliest in (None, "none", ""):
-            failures.append("no earliest register launch in the corner report")
-        else:
-            result["launch_earliest"] = round(float(earliest), 1)
-            result["launch_insertion"] = round(float(values.get(("launch", "insertion"), "nan")), 1)
+        for corner in args.corners.split():
+            earliest = values.get((corner, "output_earliest"))
+            if earliest in (None, "none", ""):
+                failures.append(f"no earliest output arrival at {corner}")
+                continue
+            result[f"{corner}_output_earliest"] = round(float(earliest), 1)
+            if match is not None and float(earliest) < int(match.group(1)):
+                failures.append(f"earliest output arrival {float(earliest):.1f} ps at {corner} is below "
+                                f"the minimum input delay {match.group(1)} ps")
+        launch = values.get(("launch", "earliest"))
+        if launch not in (None, "none", ""):
+            result["launch_earliest"] = round(float(launch), 1)
             result["launch_register"] = values.get(("launch", "register"))
-            if args.macro != "1" and float(earliest) < int(match.group(1)):
-                failures.append(f"earliest launch {float(earliest):.1f} ps is below the minimum input delay {match.group(1)} ps")
+
+        # supply connections
+        for net in ("VDD", "VSS"):
+            status = values.get(("power", net))
+            if status != "ok":
+                failures.append(f"power grid check of {net} {status or 'not reported'}")
+        open_pins = values.get(("power", "open_pins"))
+        if open_pins is None or not open_pins.isdigit():
+            failures.append("no count of open supply pins")
+        else:
+            result["open_supply_pins"] = int(open_pins)
+            if int(open_pins) != 0:
+                failures.append(f"{open_pins} supply pins of instances left open")
 
     synth_stat = read(Path(args.reports) / "synth_stat.txt")
     if synth_stat is not None:
