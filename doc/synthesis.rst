@@ -89,33 +89,41 @@ Constraints
      - Applies to
    * - Clock ``clk`` period
      - 2,353 ps
-     - Port ``clk``, or ``stage_clk`` of a sub-block clocked by a stage
-       clock gate of its unit (``pzl_cpr_detect``)
+     - Port ``clk``
    * - Input delay, maximum and minimum
      - 470 ps, 100 ps
-     - Every input except ``clk`` and ``rst_n``
+     - Every input except ``clk``, ``rst_n`` included
    * - Output delay, maximum and minimum
-     - 470 ps, 0 ps
+     - 470 ps, -100 ps
      - Every output
    * - False path
      - none
-     - From ``rst_n``
+     - From ``rst_n`` to ``u_reset_sync`` (the top only)
    * - False path before placement
      - none
      - From ``u_reset_sync`` and to every ``RESETN`` and ``SETN`` pin
 
 The 470 ps input and output delays give each side of a unit boundary a fifth
 of the period, so a unit on its own is timed as it will be in the top. The
-port ``rst_n`` is asynchronous and passes through ``pzl_reset_sync``, so it
-has no timing relation to ``clk``. In a unit run the port stands for the
-synchronized reset.
+minimum input delay stands for the earliest launch by a neighbouring block
+on the same clock tree, and the minimum output delay of -100 ps holds every
+block's own outputs to that figure, so hold repair delays an early output
+or a path that passes through a block without a register.
+
+The port ``rst_n`` of the top is asynchronous and reaches only the
+asynchronous inputs of ``pzl_reset_sync``. In a unit, a rest or a sub-block
+the port carries the synchronized reset, which ``pzl_demod`` drives from
+``pzl_reset_sync`` on the same clock tree, so it takes the delays of a data
+input. Its recovery and removal checks and its combinational uses (the
+``pready`` term of ``pzl_ctx_apb`` and the clock gate enables held open in
+reset) are timed in every layout.
 
 The synchronized reset drives every flop with no buffer tree until
 placement, so its recovery checks would measure only the unbuffered load
 and would hide the data paths. ``syn/timing.tcl`` sets
 ``pzl_pre_placement`` before it reads the SDC, which cuts those checks.
-The flow stages never set it, so recovery and removal are timed once the
-reset tree is built.
+The flow stages never set it, so recovery and removal are timed from
+placement on.
 
 Checks
 ------
@@ -575,23 +583,39 @@ Layout
 ``build/pnr``. Every run starts from a clean variant, because the flow does
 not notice a changed constraint or setting. ``syn/pnr_corners.tcl`` then
 times the final database with its extracted parasitics at the ``WC`` and
-``BC`` corners, and ``syn/pnr_check.py`` fails the block unless every step
-ran, the router left no DRC violation and no unrouted net, and setup and
-hold slack are not negative at either corner. The result is written to
-``build/pnr/<module>_n32/result.json``.
+``BC`` corners and checks its supply connections. ``syn/pnr_check.py``
+fails the block unless all of the following hold:
 
-Every input has a maximum delay of 470 ps and a minimum delay of 100 ps,
-and every output a maximum of 470 ps and a minimum of 0 ps. The minimum
-input delay stands for a launch by a register of a neighbouring block on
-the same clock tree, which cannot come earlier than that block's clock
-insertion delay plus its register's clock-to-output. ``syn/pnr_corners.tcl``
-reports the earliest register launch of every laid-out block at the fast
-corner (clock arrival at the register plus its minimum clock-to-output, on
-the extracted parasitics), and ``syn/pnr_check.py`` fails a unit or the rest of a unit whose earliest
-launch is below the minimum input delay of ``syn/constraints.sdc``. A
-sub-block drives only the rest of its own unit, whose layout times those
-paths against the sub-block's timing model, so its figure is reported and
-not checked.
+* every step ran, and the router left no DRC violation and no unrouted net
+* setup, hold, recovery and removal slack are not negative at either
+  corner (a block without asynchronous reset or set pins, such as
+  ``pzl_cpr_detect``, has no recovery or removal check, and the report says so)
+* the earliest data arrival at any output port is not below the minimum
+  input delay of ``syn/constraints.sdc`` at either corner, for sub-blocks as
+  for units and rests
+* ``check_power_grid`` passes on ``VDD`` and ``VSS``, and no supply pin of an
+  instance is left without a net
+
+The result is written to ``build/pnr/<module>_n32/result.json``. The
+report also gives the earliest register launch (clock arrival at the
+register plus its minimum clock-to-output) for information.
+
+The supply check was shown to fail on a deliberate test bug, applied to a
+copy of ``syn/pnr_pdn.tcl`` outside the tree. The grid was built on the
+placed macros of ``pzl_ted_lock`` (``2_3_floorplan_tapcell.odb`` of its
+layout) and checked with ``check_power_grid -floorplanning``.
+
+.. list-table:: Deliberate test bug of the supply check
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Grid
+     - Result
+   * - ``syn/pnr_pdn.tcl`` as committed
+     - ``VDD`` and ``VSS`` connected
+   * - Without the tile grid
+     - PSM-0069 on ``VDD`` and ``VSS``, 96 tile supply pins reported
+       unconnected (PSM-0039)
 The figures of the laid-out blocks are in `Layout results`_.
 
 Sub-blocks as macros
@@ -612,8 +636,9 @@ and the rest of the unit is then laid out around abstracts of those macros.
    * - Unit laid out whole (``pzl_ingress``, ``pzl_interp``)
      - The platform's power grid with pins on M6, routing up to M7
    * - Sub-block of a unit (``pzl_mf_rail`` and the others in the plans)
-     - ``PDN_TCL`` = ``BLOCK_grid_strategy.tcl`` (M4 and M5 ring, pins on
-       M5) and ``MAX_ROUTING_LAYER`` = M5, then ``do-generate_abstract``
+     - ``PDN_TCL`` = ``syn/pnr_pdn.tcl`` (the platform's block grid with
+       its M4 and M5 ring and pins on M5) and ``MAX_ROUTING_LAYER`` = M5,
+       then ``do-generate_abstract``
    * - Rest of a unit (``make pnr-pzl_mf`` and the other units with a plan)
      - The sub-blocks in ``SYNTH_BLACKBOXES`` and ``GDS_ALLOW_EMPTY``, their
        abstracts in ``ADDITIONAL_LEFS``, ``WC_LIB_FILES`` and
@@ -621,12 +646,14 @@ and the rest of the unit is then laid out around abstracts of those macros.
        ``CORE_MARGIN`` = 2 um for its M5 and M6 core ring
 
 A macro leaves M6 free, so that the parent's M6 straps can land on its M5
-power pins. ``syn/pnr_pdn.tcl`` is the platform's grid for a parent of
-macros (``BLOCKS_grid_strategy.tcl``) with one change. That grid joins M5
-to M6 over every macro, which leaves the M4 power pins of the register file
-tiles open, so the tiles of the rest get a grid of their own that joins M4
-to M5. A sub-block that contains tiles would need the same change in its
-own grid, and none of the present sub-blocks does. The abstract step writes ``<module>.lef`` (every occupied layer
+power pins. ``syn/pnr_pdn.tcl`` builds the platform's block grid
+(``BLOCK_grid_strategy.tcl``) for a sub-block and the platform's grid for a
+parent of macros (``BLOCKS_grid_strategy.tcl``) for a rest, each with one
+change. Both grids leave out the area of every macro, and the parent's grid
+joins only M5 to M6 over them, which would leave the M4 power pins of the
+register file tiles open. The tiles therefore get a grid of their own that
+joins M4 to M5, in the rests and in the sub-blocks that contain tiles
+(``pzl_ted_lock``). The abstract step writes ``<module>.lef`` (every occupied layer
 blocked), ``<module>_WC.lib`` and ``<module>_BC.lib`` (timing models of the
 routed block with its extracted parasitics) next to the block's final
 database in ``build/pnr/results/asap7/pzl_demod/<module>_n32``. The rest of
@@ -642,8 +669,10 @@ on a cell, so ``syn/pnr_blackbox.tcl`` (``SYNTH_CANONICALIZE_TCL``) removes
 the parameters from the black-boxed instances.
 
 A passed rest shows that the logic of the rest and its paths to and from
-the macro pins meet timing against the macros' models. Paths inside a macro
-are checked in the macro's own run.
+the macro pins meet timing against the macros' models. Every sub-block
+takes the one clock ``clk`` at a single pin and builds its own clock tree,
+clock gates included, so the paths inside a macro are checked with their
+real skew in the macro's own run.
 
 Layout results
 ~~~~~~~~~~~~~~
