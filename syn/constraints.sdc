@@ -6,12 +6,7 @@ set input_delay_max 470
 set input_delay_min 100
 set output_delay_max 470
 
-# a sub-block behind a stage clock gate of its unit takes that gated clock
-set clock_port [get_ports -quiet clk]
-if {[llength $clock_port] == 0} {
-  set clock_port [get_ports stage_clk]
-}
-create_clock -name clk -period $clock_period $clock_port
+create_clock -name clk -period $clock_period [get_ports clk]
 
 # io budget
 # rst_n of a block carries the reset synchronized at the top, launched on the
