@@ -592,6 +592,12 @@ stimulus so that no carrier sees gaps at the end.
      - One slot error, counted in ``SLOT_ERRORS`` and ``IRQ_STATUS``. Then
        a slipped stream, a resync, ``STATUS.RESYNC`` while it runs,
        alignment within ``N + 16`` reads and no slot error afterwards
+   * - ``direct_apply_spacing``
+     - No input. For every spacing ``s`` from 2 to ``2N`` cycles, a commit to
+       carrier 0 and one to carrier ``1 + (s - 2) mod (N - 1)`` are written
+       ``s`` cycles apart, in both orders. ``COMMIT`` is read in the cycle
+       after each load window. After the first window only the bit of the
+       later commit reads 1, and after the second no bit does
    * - ``reset_mid``
      - Asynchronous reset between clock edges with a read in its access
        phase and the stream running. The read completes in the first cycle
@@ -607,6 +613,45 @@ stimulus so that no carrier sees gaps at the end.
        reserved bits of every writable register, the 24-cycle ``RING``
        stall, coefficient sign extension, ``irq`` against ``IRQ_ENABLE``,
        and a counter clear in each phase of a steady gap increment
+
+Commit checker
+~~~~~~~~~~~~~~
+
+``pzl_ctx_checker`` is bound to ``pzl_ctx`` and checks the commit of every
+carrier. Pending rises only on a commit, a direct apply comes in the first
+qualifying cycle, and the commit stays pending through the load window of
+its direct apply and clears at its end (``a_direct_apply_clears``).
+``a_pending_bound`` holds every commit to its row of the Commit bounds table
+in the ``pzl_ctx`` section of :doc:`datapath`.
+
+Verilator 5.052 evaluates an operand of ``|=>`` or ``$past`` that is
+declared inside a generate block in the first instance only, when the rest
+of the expression is the same in every instance. In the per-carrier
+properties every operand of these operators is therefore a module-level
+signal, and the end of the load window is a register of the block, checked
+with ``|->``.
+
+``a_direct_apply_clears`` was shown to catch a deliberate test bug in a
+carrier other than 0. The bug was applied to a copy of the RTL under
+``build/fault`` that is never committed, and ``tb-direct_apply_spacing`` was
+run on the small build with ``+verilator+error+limit+20``, so that every
+failure of a cycle is printed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Property
+     - Deliberate test bug
+     - Result
+   * - ``a_direct_apply_clears``
+     - ``load_q`` of ``pzl_ctx_commit`` starts at ``LOAD_START + 1`` for every
+       carrier other than 0, so that such a carrier stays pending in the
+       cycle after its own load window
+     - FAIL for carrier 1 in the cycle after its window, together with
+       ``a_pending_bound``, ``a_direct_apply_first_cycle`` and
+       ``pzl_formal_pending`` of carrier 1 and the model's ``COMMIT``
+       read
 
 Test accounting
 ~~~~~~~~~~~~~~~

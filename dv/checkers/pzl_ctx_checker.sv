@@ -198,14 +198,15 @@ module pzl_ctx_checker #(
     end
   end
 
+  wire [NUM_CARRIERS-1:0] commit_bits = ctx_commit_write ? ctx_commit_data : '0;
+
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
     wire shadow_enable = ctx_shadow_cfg[32*c+PZL_CFG_ENABLE_BIT];
-    wire commit_bit    = ctx_commit_write && ctx_commit_data[c];
 
     a_pending_set: assert property (@(posedge clk) disable iff (!rst_n)
-        commit_bit && !ctx_pending[c] |=> ctx_pending[c]);
+        commit_bits[c] && !ctx_pending[c] |=> ctx_pending[c]);
     a_pending_only_from_commit: assert property (@(posedge clk) disable iff (!rst_n)
-        !ctx_pending[c] && !commit_bit |=> !ctx_pending[c]);
+        !ctx_pending[c] && !commit_bits[c] |=> !ctx_pending[c]);
     // cycles left of the load window after a direct apply
     logic [$clog2(LOAD_LAG+1)-1:0] loading;
 
@@ -227,8 +228,21 @@ module pzl_ctx_checker #(
         && (ctx_carrier_idle[c] || pipeline_empty) |-> ctx_direct_apply[c]);
     a_direct_apply_holds: assert property (@(posedge clk) disable iff (!rst_n)
         loading != '0 |-> ctx_pending[c] && !ctx_mark_pending[c]);
+
+    // a |=> antecedent on a signal of this generate block is evaluated in instance 0 for every
+    // carrier by Verilator 5.052, so the end of the window is registered and checked with |->
+    logic load_ended;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        load_ended <= 1'b0;
+      end else begin
+        load_ended <= loading == 1;
+      end
+    end
+
     a_direct_apply_clears: assert property (@(posedge clk) disable iff (!rst_n)
-        loading == 1 |=> !ctx_pending[c]);
+        load_ended |-> !ctx_pending[c]);
     a_idle_not_enabled: assert property (@(posedge clk) disable iff (!rst_n)
         ctx_carrier_idle[c] |-> !ing_active_enable[c]);
 
@@ -248,7 +262,7 @@ module pzl_ctx_checker #(
       if (!rst_n) begin
         kind <= KIND_IDLE;
         age  <= '0;
-      end else if (commit_bit && !ctx_pending[c]) begin
+      end else if (commit_bits[c] && !ctx_pending[c]) begin
         age <= BUDGET_W'(1);
         if (ctx_carrier_idle[c]) begin
           kind <= KIND_IDLE;

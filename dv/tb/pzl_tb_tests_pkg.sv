@@ -622,6 +622,77 @@ package pzl_tb_tests_pkg;
     endtask
   endclass
 
+  // commits placed at given cycles against the sample grid of one carrier
+  class pzl_test_commit_timing extends pzl_test;
+    longint sample_period;
+    longint load_window;
+
+    function new(pzl_env environment);
+      super.new(environment);
+      sample_period = longint'(num_carriers);
+      load_window = longint'(environment.load_lag());
+    endfunction
+
+    task wait_until(longint cycle);
+      while (now < cycle) env.wait_cycles(1);
+    endtask
+
+    // the access completes in the given cycle
+    task write_at(longint cycle, int addr, int data);
+      if (now > cycle - 2)
+        fail($sformatf("write %04h planned for cycle %0d too late", addr, cycle));
+      wait_until(cycle - 2);
+      env.write_ok(addr, data);
+      if (env.last_apb_complete != cycle)
+        fail($sformatf("write %04h completed in cycle %0d, planned for %0d", addr,
+                       env.last_apb_complete, cycle));
+    endtask
+
+    task read_commit_at(longint cycle, output int value);
+      if (now > cycle - 2) fail($sformatf("COMMIT read planned for cycle %0d too late", cycle));
+      wait_until(cycle - 2);
+      env.read_value(REG_COMMIT, value);
+      if (env.last_apb_complete != cycle)
+        fail($sformatf("COMMIT read completed in cycle %0d, planned for %0d",
+                       env.last_apb_complete, cycle));
+    endtask
+  endclass
+
+  // direct applies of carrier 0 and of another carrier a few cycles apart, without input
+  class pzl_test_direct_apply_spacing extends pzl_test_commit_timing;
+    function new(pzl_env environment);
+      super.new(environment);
+    endfunction
+
+    // each commit reads pending up to u + 2N, with its direct apply u two cycles after it
+    task pair(int early, int late, longint spacing, int step);
+      longint first;
+      int value;
+      env.write_ok(carrier_reg(early, CREG_STEP), step);
+      env.write_ok(carrier_reg(late, CREG_STEP), step);
+      env.write_ok(REG_COMMIT, 1 << early);
+      first = env.last_apb_complete;
+      write_at(first + spacing, REG_COMMIT, 1 << late);
+      read_commit_at(first + 3 + load_window, value);
+      if (value[early] || !value[late])
+        fail($sformatf("COMMIT %08h after the window of carrier %0d, carrier %0d %0d cycles later",
+                       value, early, late, spacing));
+      read_commit_at(first + spacing + 3 + load_window, value);
+      if (value != 0)
+        fail($sformatf("COMMIT %08h after the window of carrier %0d", value, late));
+    endtask
+
+    virtual task body();
+      env.reset();
+      for (longint spacing = 2; spacing <= load_window; spacing++) begin
+        int other = 1 + int'(spacing - 2) % (num_carriers - 1);
+        pair(0, other, spacing, spacing % 2 == 1 ? 'h8000_0000 : 'h4666_6666);
+        pair(other, 0, spacing, spacing % 2 == 1 ? 'h4666_6666 : 'h8000_0000);
+      end
+      env.wait_cycles(20);
+    endtask
+  endclass
+
   class pzl_test_reset_mid extends pzl_test;
     function new(pzl_env environment);
       super.new(environment);
@@ -1095,6 +1166,10 @@ package pzl_tb_tests_pkg;
       end
       "resync_idle": begin
         pzl_test_resync_idle t = new(env);
+        test = t;
+      end
+      "direct_apply_spacing": begin
+        pzl_test_direct_apply_spacing t = new(env);
         test = t;
       end
       "reset_mid": begin
