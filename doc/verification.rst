@@ -417,6 +417,11 @@ it.
    * - ``isolation_a``, ``isolation_b``
      - Carrier 3 identical, every other carrier's data, configuration and
        enable different
+   * - ``commit_timing``
+     - Carrier 0 alone enabled, QPSK with mu = 1 at 4 samples per symbol,
+       complex noise only at 1,600 LSB rms, ``TLOOP`` 0x0FC301C3 (``Kp`` =
+       0.38, ``HOP_EN`` 0) and ``TPULL`` 0x00FFFFFF. Every other carrier is
+       disabled, at 4 samples per symbol, with zero samples
 
 Testbench
 ---------
@@ -598,6 +603,14 @@ stimulus so that no carrier sees gaps at the end.
        ``s`` cycles apart, in both orders. ``COMMIT`` is read in the cycle
        after each load window. After the first window only the bit of the
        later commit reads 1, and after the second no bit does
+   * - ``disable_long_period``
+     - ``commit_timing``. A first run follows the beats of carrier 0 up to
+       the first two on-time samples that lie six or more samples apart.
+       The run is repeated from reset and must give the same on-time
+       samples, and a disable of carrier 0 is committed in the cycle that
+       opens the mark window right after the first of the two. ``COMMIT``
+       must still read 1 in the cycle ``K_A N + DRAIN + 2N`` after the
+       acceptance of the second
    * - ``reset_mid``
      - Asynchronous reset between clock edges with a read in its access
        phase and the stream running. The read completes in the first cycle

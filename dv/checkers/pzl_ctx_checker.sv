@@ -56,8 +56,8 @@ module pzl_ctx_checker #(
   localparam LOAD_LAG = 2 * NUM_CARRIERS;
   localparam BOUND_IDLE = 2 + LOAD_LAG;
   localparam BOUND_DRAINING = 2 + PZL_DRAIN_CYCLES + LOAD_LAG;
-  localparam BOUND_MARKED   = 5 * NUM_CARRIERS + PZL_DRAIN_CYCLES - PZL_MARK_LEAD + LOAD_LAG;
-  localparam BOUND_DISABLE  = (5 + K_A) * NUM_CARRIERS + PZL_DRAIN_CYCLES - PZL_MARK_LEAD + LOAD_LAG;
+  localparam BOUND_MARKED   = 8 * NUM_CARRIERS + PZL_DRAIN_CYCLES - PZL_MARK_LEAD + LOAD_LAG;
+  localparam BOUND_DISABLE  = (8 + K_A) * NUM_CARRIERS + PZL_DRAIN_CYCLES - PZL_MARK_LEAD + LOAD_LAG;
   localparam BUDGET_W   = 12;
 
   // apb protocol

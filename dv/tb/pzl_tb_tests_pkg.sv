@@ -626,11 +626,14 @@ package pzl_tb_tests_pkg;
   class pzl_test_commit_timing extends pzl_test;
     longint sample_period;
     longint load_window;
+    longint mark_lead = 16;
+    longint k_a;
 
     function new(pzl_env environment);
       super.new(environment);
       sample_period = longint'(num_carriers);
       load_window = longint'(environment.load_lag());
+      k_a = mark_lead / sample_period + 1;
     endfunction
 
     task wait_until(longint cycle);
@@ -656,6 +659,19 @@ package pzl_tb_tests_pkg;
         fail($sformatf("COMMIT read completed in cycle %0d, planned for %0d",
                        env.last_apb_complete, cycle));
     endtask
+
+    // first sample of the carrier accepted in the given cycle or later
+    task next_sample(int carrier, longint from, output longint cycle);
+      while (!(now >= from && env.aligned && env.resync_stop == 0 &&
+               env.slot_counter == carrier))
+        env.wait_cycles(1);
+      cycle = now;
+    endtask
+
+    // last cycle pending of a disable whose marked sample is accepted in the given cycle
+    function longint disable_end(longint marked);
+      return marked + k_a * sample_period + longint'(DRAIN_CYCLES) + load_window;
+    endfunction
   endclass
 
   // direct applies of carrier 0 and of another carrier a few cycles apart, without input
@@ -690,6 +706,78 @@ package pzl_tb_tests_pkg;
         pair(other, 0, spacing, spacing % 2 == 1 ? 'h4666_6666 : 'h8000_0000);
       end
       env.wait_cycles(20);
+    endtask
+  endclass
+
+  // disable of a noise-only carrier at the top of the Kp range, committed right after the
+  // on-time sample that starts the first gap of six or more samples
+  class pzl_test_disable_long_period extends pzl_test_commit_timing;
+    int target = 0;
+    longint learn_cycles;
+
+    function new(pzl_env environment);
+      super.new(environment);
+      learn_cycles = 2400 * sample_period;
+    endfunction
+
+    // every run starts from reset and sees the same samples, and the beat of the first on-time
+    // sample (the third of the carrier) gives the latency from acceptance to beat
+    task play(longint stop, bit at_gap, output longint first, ref longint ontime[$]);
+      int beats;
+      longint latency;
+      env.start("commit_timing");
+      next_sample(target, now, first);
+      env.write_ok(carrier_reg(target, CREG_CFG), env.shadow_cfg[target] & ~1);
+      beats = env.scoreboard.matched[target];
+      ontime.delete();
+      while (now < first + stop) begin
+        env.wait_cycles(1);
+        if (env.scoreboard.matched[target] == beats) continue;
+        beats = env.scoreboard.matched[target];
+        if (ontime.size() == 0) latency = now - first - 2 * sample_period;
+        ontime.push_back(now - latency - first);
+        if (ontime[$] % sample_period != 0)
+          fail($sformatf("beat in cycle %0d is off the sample grid of carrier %0d", now, target));
+        if (at_gap && ontime.size() > 1 && ontime[$] - ontime[$-1] >= 6 * sample_period) break;
+      end
+    endtask
+
+    virtual task body();
+      longint learned[$];
+      longint replayed[$];
+      longint first;
+      longint t;
+      longint gap_start;
+      longint gap_end;
+      int value;
+      env.source.loop = 1;
+
+      // find the first gap of six samples or more
+      play(learn_cycles, 1, first, learned);
+      if (learned.size() < 2 || learned[$] - learned[$-1] < 6 * sample_period) begin
+        fail($sformatf("no gap of six samples between on-time samples in %0d cycles",
+                       learn_cycles));
+        return;
+      end
+      gap_start = learned[$-1];
+      gap_end = learned[$];
+
+      // the window opens in the cycle after the on-time sample
+      play(gap_start + mark_lead - 2, 0, first, replayed);
+      foreach (replayed[k])
+        if (k >= learned.size() || replayed[k] != learned[k])
+          fail($sformatf("replay differs at on-time sample %0d", k));
+      t = first + gap_start + mark_lead;
+      write_at(t, REG_COMMIT, 1 << target);
+      note($sformatf("disable in cycle %0d, on-time samples %0d apart, marked %0d cycles after %0d",
+                     t, (gap_end - gap_start) / sample_period, gap_end - gap_start - 1,
+                     t + 1 - mark_lead));
+      read_commit_at(disable_end(first + gap_end), value);
+      if (!value[target])
+        fail($sformatf("COMMIT clear in cycle %0d, before the marked sample %0d cycles after t",
+                       env.last_apb_complete, first + gap_end - t));
+      env.wait_commit_clear(1 << target, 8);
+      env.drain();
     endtask
   endclass
 
@@ -1170,6 +1258,10 @@ package pzl_tb_tests_pkg;
       end
       "direct_apply_spacing": begin
         pzl_test_direct_apply_spacing t = new(env);
+        test = t;
+      end
+      "disable_long_period": begin
+        pzl_test_disable_long_period t = new(env);
         test = t;
       end
       "reset_mid": begin
