@@ -611,6 +611,20 @@ stimulus so that no carrier sees gaps at the end.
        opens the mark window right after the first of the two. ``COMMIT``
        must still read 1 in the cycle ``K_A N + DRAIN + 2N`` after the
        acceptance of the second
+   * - ``resync_after_disable``
+     - ``commit_timing`` with carrier 22 of the large build (6 of the small
+       build) enabled on its zero samples at ``STEP`` 2.0, so that its
+       on-time samples are exactly ``4N`` cycles apart. A disable is
+       committed in the cycle that opens the mark window right after an
+       on-time sample, and ``CTRL.RESYNC`` is written 29 cycles later. The
+       stream realigns at once after the stop. The carrier is then enabled
+       again and the case repeated with four resyncs, each written two
+       cycles after the previous realignment. With ``R`` resyncs,
+       ``COMMIT`` must read 1 in ``t - 16 + (6 + K_A + R) N + DRAIN``
+   * - ``disable_during_resync``
+     - As ``resync_after_disable``, but the first resync is written before
+       the commit, 14 cycles on the large build and ``N - 2`` on the small
+       build, so that the commit falls into the stop
    * - ``reset_mid``
      - Asynchronous reset between clock edges with a read in its access
        phase and the stream running. The read completes in the first cycle
@@ -635,7 +649,11 @@ carrier. Pending rises only on a commit, a direct apply comes in the first
 qualifying cycle, and the commit stays pending through the load window of
 its direct apply and clears at its end (``a_direct_apply_clears``).
 ``a_pending_bound`` holds every commit to its row of the Commit bounds table
-in the ``pzl_ctx`` section of :doc:`datapath`.
+in the ``pzl_ctx`` section of :doc:`datapath`. The checker widens the marked
+rows by the ``2N``-cycle load window, by one cycle for every cycle with
+``ing_idle`` high from ``t + 1 - MARK_LEAD`` on, and by ``N`` cycles for every
+return to alignment, which is a cycle with ``ing_idle`` low after one with
+it high.
 
 Verilator 5.052 evaluates an operand of ``|=>`` or ``$past`` that is
 declared inside a generate block in the first instance only, when the rest

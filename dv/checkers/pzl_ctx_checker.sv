@@ -58,7 +58,7 @@ module pzl_ctx_checker #(
   localparam BOUND_DRAINING = 2 + PZL_DRAIN_CYCLES + LOAD_LAG;
   localparam BOUND_MARKED   = 8 * NUM_CARRIERS + PZL_DRAIN_CYCLES - PZL_MARK_LEAD + LOAD_LAG;
   localparam BOUND_DISABLE  = (8 + K_A) * NUM_CARRIERS + PZL_DRAIN_CYCLES - PZL_MARK_LEAD + LOAD_LAG;
-  localparam BUDGET_W   = 12;
+  localparam BUDGET_W   = 16;
 
   // apb protocol
   wire access = psel && penable && pready;
@@ -187,17 +187,29 @@ module pzl_ctx_checker #(
       ctx_align_hold |-> |ctx_direct_apply || $past(|ctx_direct_apply)
                          || $past(|ctx_direct_apply, 2));
 
-  // pending and direct apply per carrier
-  logic ing_idle_q;
+  // stopped input over the mark lead
+  logic [PZL_MARK_LEAD-1:0] idle_history;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ing_idle_q <= 1'b0;
+      idle_history <= '0;
     end else begin
-      ing_idle_q <= ing_idle;
+      idle_history <= {idle_history[PZL_MARK_LEAD-2:0], ing_idle};
     end
   end
 
+  // bit k of the window is ing_idle in cycle t - k, and a realignment is the first cycle of
+  // flowing input after a stopped one
+  wire [PZL_MARK_LEAD:0]   idle_window  = {idle_history, ing_idle};
+  wire [PZL_MARK_LEAD-1:0] idle_lead    = idle_window[PZL_MARK_LEAD-1:0];
+  wire [PZL_MARK_LEAD-1:0] realign_lead = ~idle_window[PZL_MARK_LEAD-1:0]
+                                          & idle_window[PZL_MARK_LEAD:1];
+  wire                     realign      = !ing_idle && idle_history[0];
+  wire [BUDGET_W-1:0]      lead_extension =
+      BUDGET_W'($countones(idle_lead))
+      + BUDGET_W'(NUM_CARRIERS) * BUDGET_W'($countones(realign_lead));
+
+  // pending and direct apply per carrier
   wire [NUM_CARRIERS-1:0] commit_bits = ctx_commit_write ? ctx_commit_data : '0;
 
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
@@ -246,7 +258,7 @@ module pzl_ctx_checker #(
     a_idle_not_enabled: assert property (@(posedge clk) disable iff (!rst_n)
         ctx_carrier_idle[c] |-> !ing_active_enable[c]);
 
-    // pending age, with stopped input and every realignment discounted for marked commits
+    // pending age, and the extension of the marked bounds by stopped input
     typedef enum logic [1:0] {
       KIND_IDLE,
       KIND_DRAINING,
@@ -256,14 +268,17 @@ module pzl_ctx_checker #(
 
     kind_t               kind;
     logic [BUDGET_W-1:0] age;
+    logic [BUDGET_W-1:0] extension;
     logic [BUDGET_W-1:0] bound;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        kind <= KIND_IDLE;
-        age  <= '0;
+        kind      <= KIND_IDLE;
+        age       <= '0;
+        extension <= '0;
       end else if (commit_bits[c] && !ctx_pending[c]) begin
-        age <= BUDGET_W'(1);
+        age       <= BUDGET_W'(1);
+        extension <= lead_extension;
         if (ctx_carrier_idle[c]) begin
           kind <= KIND_IDLE;
         end else if (!ing_active_enable[c]) begin
@@ -274,12 +289,11 @@ module pzl_ctx_checker #(
           kind <= KIND_DISABLE;
         end
       end else if (ctx_pending[c]) begin
-        if (kind == KIND_IDLE || kind == KIND_DRAINING) begin
-          age <= age + 1'b1;
-        end else if (!ing_idle && ing_idle_q) begin
-          age <= age + 1'b1 + BUDGET_W'(NUM_CARRIERS);
-        end else if (!ing_idle) begin
-          age <= age + 1'b1;
+        age <= age + 1'b1;
+        if (ing_idle) begin
+          extension <= extension + 1'b1;
+        end else if (realign) begin
+          extension <= extension + BUDGET_W'(NUM_CARRIERS);
         end
       end
     end
@@ -288,8 +302,8 @@ module pzl_ctx_checker #(
       case (kind)
         KIND_IDLE:     bound = BUDGET_W'(BOUND_IDLE);
         KIND_DRAINING: bound = BUDGET_W'(BOUND_DRAINING);
-        KIND_MARKED:   bound = BUDGET_W'(BOUND_MARKED);
-        default:       bound = BUDGET_W'(BOUND_DISABLE);
+        KIND_MARKED:   bound = BUDGET_W'(BOUND_MARKED) + extension;
+        default:       bound = BUDGET_W'(BOUND_DISABLE) + extension;
       endcase
     end
 

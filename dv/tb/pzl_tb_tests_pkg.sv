@@ -668,6 +668,14 @@ package pzl_tb_tests_pkg;
       cycle = now;
     endtask
 
+    // an idle carrier is applied directly in t + 2 and takes its first sample from t + 3
+    task enable(int carrier, output longint first);
+      env.write_ok(carrier_reg(carrier, CREG_CFG), env.shadow_cfg[carrier] | 1);
+      env.write_ok(REG_COMMIT, 1 << carrier);
+      next_sample(carrier, env.last_apb_complete + 3, first);
+      env.wait_commit_clear(1 << carrier, env.load_lag() + 8);
+    endtask
+
     // last cycle pending of a disable whose marked sample is accepted in the given cycle
     function longint disable_end(longint marked);
       return marked + k_a * sample_period + longint'(DRAIN_CYCLES) + load_window;
@@ -777,6 +785,64 @@ package pzl_tb_tests_pkg;
         fail($sformatf("COMMIT clear in cycle %0d, before the marked sample %0d cycles after t",
                        env.last_apb_complete, first + gap_end - t));
       env.wait_commit_clear(1 << target, 8);
+      env.drain();
+    endtask
+  endclass
+
+  // marked disable of a zero-input carrier at STEP 2.0, whose on-time samples are 4N cycles
+  // apart, committed in the cycle that puts its marked sample last
+  class pzl_test_resync_commit extends pzl_test_commit_timing;
+    int target;
+    bit stop_first;
+
+    function new(pzl_env environment, bit resync_first);
+      super.new(environment);
+      target = pick_carrier(22);
+      stop_first = resync_first;
+    endfunction
+
+    // resyncs that realign at once, each written two cycles after the previous realignment
+    task resync_from(longint cycle, longint count);
+      for (longint k = 0; k < count; k++) write_at(cycle + k * (sample_period + 3), REG_CTRL, 1);
+    endtask
+
+    task trial(longint stops);
+      longint first;
+      longint ontime;
+      longint t;
+      longint last;
+      longint delay = sample_period > 16 ? 14 : sample_period - 2;
+      int value;
+      enable(target, first);
+      ontime = first + 2 * sample_period;
+      while (ontime + mark_lead - delay < now + 6) ontime += 4 * sample_period;
+      env.write_ok(carrier_reg(target, CREG_CFG), env.shadow_cfg[target] & ~1);
+      t = ontime + mark_lead;
+      if (stop_first) begin
+        write_at(t - delay, REG_CTRL, 1);
+        write_at(t, REG_COMMIT, 1 << target);
+        resync_from(t - delay + sample_period + 3, stops - 1);
+      end else begin
+        write_at(t, REG_COMMIT, 1 << target);
+        resync_from(t + 29, stops);
+      end
+
+      note($sformatf("disable of carrier %0d in cycle %0d with %0d resyncs", target, t, stops));
+
+      // every stop delays the marked sample or the one that disables the ingress by N
+      last = disable_end(ontime + (4 + stops) * sample_period);
+      read_commit_at(last, value);
+      if (!value[target])
+        fail($sformatf("COMMIT clear in cycle %0d, %0d cycles after t with %0d stops", last,
+                       last - t, stops));
+      env.wait_commit_clear(1 << target, 8);
+    endtask
+
+    virtual task body();
+      env.source.loop = 1;
+      env.start("commit_timing");
+      trial(1);
+      trial(4);
       env.drain();
     endtask
   endclass
@@ -1262,6 +1328,14 @@ package pzl_tb_tests_pkg;
       end
       "disable_long_period": begin
         pzl_test_disable_long_period t = new(env);
+        test = t;
+      end
+      "resync_after_disable": begin
+        pzl_test_resync_commit t = new(env, 0);
+        test = t;
+      end
+      "disable_during_resync": begin
+        pzl_test_resync_commit t = new(env, 1);
         test = t;
       end
       "reset_mid": begin

@@ -32,7 +32,7 @@ TB_STIM_N32 := $(patsubst %,$(TB_STIM)/%-n32.bin,$(TB_SCENARIOS))
 # N = 8 only
 TB_TESTS := random_qpsk random_mixed ratio_edges nco_drift all_zero gaps backpressure \
   isolation commit_disabled disable_reenable pending_write shadow_set limits reconfig resync \
-  direct_apply_spacing disable_long_period \
+  direct_apply_spacing disable_long_period resync_after_disable disable_during_resync \
   resync_idle reset_mid rand_init apb_rules
 TB_TESTS_N8_ONLY := seq_wrap counter_limits
 
