@@ -622,6 +622,231 @@ package pzl_tb_tests_pkg;
     endtask
   endclass
 
+  // commits placed at given cycles against the sample grid of one carrier
+  class pzl_test_commit_timing extends pzl_test;
+    longint sample_period;
+    longint load_window;
+    longint mark_lead = 16;
+    longint k_a;
+
+    function new(pzl_env environment);
+      super.new(environment);
+      sample_period = longint'(num_carriers);
+      load_window = longint'(environment.load_lag());
+      k_a = mark_lead / sample_period + 1;
+    endfunction
+
+    task wait_until(longint cycle);
+      while (now < cycle) env.wait_cycles(1);
+    endtask
+
+    // the access completes in the given cycle
+    task write_at(longint cycle, int addr, int data);
+      if (now > cycle - 2)
+        fail($sformatf("write %04h planned for cycle %0d too late", addr, cycle));
+      wait_until(cycle - 2);
+      env.write_ok(addr, data);
+      if (env.last_apb_complete != cycle)
+        fail($sformatf("write %04h completed in cycle %0d, planned for %0d", addr,
+                       env.last_apb_complete, cycle));
+    endtask
+
+    task read_commit_at(longint cycle, output int value);
+      if (now > cycle - 2) fail($sformatf("COMMIT read planned for cycle %0d too late", cycle));
+      wait_until(cycle - 2);
+      env.read_value(REG_COMMIT, value);
+      if (env.last_apb_complete != cycle)
+        fail($sformatf("COMMIT read completed in cycle %0d, planned for %0d",
+                       env.last_apb_complete, cycle));
+    endtask
+
+    // first sample of the carrier accepted in the given cycle or later
+    task next_sample(int carrier, longint from, output longint cycle);
+      while (!(now >= from && env.aligned && env.resync_stop == 0 &&
+               env.slot_counter == carrier))
+        env.wait_cycles(1);
+      cycle = now;
+    endtask
+
+    // an idle carrier is applied directly in t + 2 and takes its first sample from t + 3
+    task enable(int carrier, output longint first);
+      env.write_ok(carrier_reg(carrier, CREG_CFG), env.shadow_cfg[carrier] | 1);
+      env.write_ok(REG_COMMIT, 1 << carrier);
+      next_sample(carrier, env.last_apb_complete + 3, first);
+      env.wait_commit_clear(1 << carrier, env.load_lag() + 8);
+    endtask
+
+    // last cycle pending of a disable whose marked sample is accepted in the given cycle
+    function longint disable_end(longint marked);
+      return marked + k_a * sample_period + longint'(DRAIN_CYCLES) + load_window;
+    endfunction
+  endclass
+
+  // direct applies of carrier 0 and of another carrier a few cycles apart, without input
+  class pzl_test_direct_apply_spacing extends pzl_test_commit_timing;
+    function new(pzl_env environment);
+      super.new(environment);
+    endfunction
+
+    // each commit reads pending up to u + 2N, with its direct apply u two cycles after it
+    task pair(int early, int late, longint spacing, int step);
+      longint first;
+      int value;
+      env.write_ok(carrier_reg(early, CREG_STEP), step);
+      env.write_ok(carrier_reg(late, CREG_STEP), step);
+      env.write_ok(REG_COMMIT, 1 << early);
+      first = env.last_apb_complete;
+      write_at(first + spacing, REG_COMMIT, 1 << late);
+      read_commit_at(first + 3 + load_window, value);
+      if (value[early] || !value[late])
+        fail($sformatf("COMMIT %08h after the window of carrier %0d, carrier %0d %0d cycles later",
+                       value, early, late, spacing));
+      read_commit_at(first + spacing + 3 + load_window, value);
+      if (value != 0)
+        fail($sformatf("COMMIT %08h after the window of carrier %0d", value, late));
+    endtask
+
+    virtual task body();
+      env.reset();
+      for (longint spacing = 2; spacing <= load_window; spacing++) begin
+        int other = 1 + int'(spacing - 2) % (num_carriers - 1);
+        pair(0, other, spacing, spacing % 2 == 1 ? 'h8000_0000 : 'h4666_6666);
+        pair(other, 0, spacing, spacing % 2 == 1 ? 'h4666_6666 : 'h8000_0000);
+      end
+      env.wait_cycles(20);
+    endtask
+  endclass
+
+  // disable of a noise-only carrier at the top of the Kp range, committed right after the
+  // on-time sample that starts the first gap of six or more samples
+  class pzl_test_disable_long_period extends pzl_test_commit_timing;
+    int target = 0;
+    longint learn_cycles;
+
+    function new(pzl_env environment);
+      super.new(environment);
+      learn_cycles = 2400 * sample_period;
+    endfunction
+
+    // every run starts from reset and sees the same samples, and the beat of the first on-time
+    // sample (the third of the carrier) gives the latency from acceptance to beat
+    task play(longint stop, bit at_gap, output longint first, ref longint ontime[$]);
+      int beats;
+      longint latency;
+      env.start("commit_timing");
+      next_sample(target, now, first);
+      env.write_ok(carrier_reg(target, CREG_CFG), env.shadow_cfg[target] & ~1);
+      beats = env.scoreboard.matched[target];
+      ontime.delete();
+      while (now < first + stop) begin
+        env.wait_cycles(1);
+        if (env.scoreboard.matched[target] == beats) continue;
+        beats = env.scoreboard.matched[target];
+        if (ontime.size() == 0) latency = now - first - 2 * sample_period;
+        ontime.push_back(now - latency - first);
+        if (ontime[$] % sample_period != 0)
+          fail($sformatf("beat in cycle %0d is off the sample grid of carrier %0d", now, target));
+        if (at_gap && ontime.size() > 1 && ontime[$] - ontime[$-1] >= 6 * sample_period) break;
+      end
+    endtask
+
+    virtual task body();
+      longint learned[$];
+      longint replayed[$];
+      longint first;
+      longint t;
+      longint gap_start;
+      longint gap_end;
+      int value;
+      env.source.loop = 1;
+
+      // find the first gap of six samples or more
+      play(learn_cycles, 1, first, learned);
+      if (learned.size() < 2 || learned[$] - learned[$-1] < 6 * sample_period) begin
+        fail($sformatf("no gap of six samples between on-time samples in %0d cycles",
+                       learn_cycles));
+        return;
+      end
+      gap_start = learned[$-1];
+      gap_end = learned[$];
+
+      // the window opens in the cycle after the on-time sample
+      play(gap_start + mark_lead - 2, 0, first, replayed);
+      foreach (replayed[k])
+        if (k >= learned.size() || replayed[k] != learned[k])
+          fail($sformatf("replay differs at on-time sample %0d", k));
+      t = first + gap_start + mark_lead;
+      write_at(t, REG_COMMIT, 1 << target);
+      note($sformatf("disable in cycle %0d, on-time samples %0d apart, marked %0d cycles after %0d",
+                     t, (gap_end - gap_start) / sample_period, gap_end - gap_start - 1,
+                     t + 1 - mark_lead));
+      read_commit_at(disable_end(first + gap_end), value);
+      if (!value[target])
+        fail($sformatf("COMMIT clear in cycle %0d, before the marked sample %0d cycles after t",
+                       env.last_apb_complete, first + gap_end - t));
+      env.wait_commit_clear(1 << target, 8);
+      env.drain();
+    endtask
+  endclass
+
+  // marked disable of a zero-input carrier at STEP 2.0, whose on-time samples are 4N cycles
+  // apart, committed in the cycle that puts its marked sample last
+  class pzl_test_resync_commit extends pzl_test_commit_timing;
+    int target;
+    bit stop_first;
+
+    function new(pzl_env environment, bit resync_first);
+      super.new(environment);
+      target = pick_carrier(22);
+      stop_first = resync_first;
+    endfunction
+
+    // resyncs that realign at once, each written two cycles after the previous realignment
+    task resync_from(longint cycle, longint count);
+      for (longint k = 0; k < count; k++) write_at(cycle + k * (sample_period + 3), REG_CTRL, 1);
+    endtask
+
+    task trial(longint stops);
+      longint first;
+      longint ontime;
+      longint t;
+      longint last;
+      longint delay = sample_period > 16 ? 14 : sample_period - 2;
+      int value;
+      enable(target, first);
+      ontime = first + 2 * sample_period;
+      while (ontime + mark_lead - delay < now + 6) ontime += 4 * sample_period;
+      env.write_ok(carrier_reg(target, CREG_CFG), env.shadow_cfg[target] & ~1);
+      t = ontime + mark_lead;
+      if (stop_first) begin
+        write_at(t - delay, REG_CTRL, 1);
+        write_at(t, REG_COMMIT, 1 << target);
+        resync_from(t - delay + sample_period + 3, stops - 1);
+      end else begin
+        write_at(t, REG_COMMIT, 1 << target);
+        resync_from(t + 29, stops);
+      end
+
+      note($sformatf("disable of carrier %0d in cycle %0d with %0d resyncs", target, t, stops));
+
+      // every stop delays the marked sample or the one that disables the ingress by N
+      last = disable_end(ontime + (4 + stops) * sample_period);
+      read_commit_at(last, value);
+      if (!value[target])
+        fail($sformatf("COMMIT clear in cycle %0d, %0d cycles after t with %0d stops", last,
+                       last - t, stops));
+      env.wait_commit_clear(1 << target, 8);
+    endtask
+
+    virtual task body();
+      env.source.loop = 1;
+      env.start("commit_timing");
+      trial(1);
+      trial(4);
+      env.drain();
+    endtask
+  endclass
+
   class pzl_test_reset_mid extends pzl_test;
     function new(pzl_env environment);
       super.new(environment);
@@ -1095,6 +1320,22 @@ package pzl_tb_tests_pkg;
       end
       "resync_idle": begin
         pzl_test_resync_idle t = new(env);
+        test = t;
+      end
+      "direct_apply_spacing": begin
+        pzl_test_direct_apply_spacing t = new(env);
+        test = t;
+      end
+      "disable_long_period": begin
+        pzl_test_disable_long_period t = new(env);
+        test = t;
+      end
+      "resync_after_disable": begin
+        pzl_test_resync_commit t = new(env, 0);
+        test = t;
+      end
+      "disable_during_resync": begin
+        pzl_test_resync_commit t = new(env, 1);
         test = t;
       end
       "reset_mid": begin
