@@ -65,6 +65,11 @@ export SYNTH_MEMORY_MAX_BITS = 16384
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 
+# hold repair before routing works on estimated parasitics, and the extracted
+# ones moved a repaired input path of pzl_ted_lock by a few picoseconds, so
+# repair keeps a margin
+export HOLD_SLACK_MARGIN = 15
+
 # pzl_ctx_apb has every carrier's shadows and readback fields as ports, about
 # 11,600 pins, so its pins are placed one track apart and its die is sized by
 # their count and not by its cells
