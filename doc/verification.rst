@@ -597,6 +597,12 @@ stimulus so that no carrier sees gaps at the end.
      - One slot error, counted in ``SLOT_ERRORS`` and ``IRQ_STATUS``. Then
        a slipped stream, a resync, ``STATUS.RESYNC`` while it runs,
        alignment within ``N + 16`` reads and no slot error afterwards
+   * - ``resync_idle``
+     - ``random_qpsk`` stopped mid-symbol, then a resync. ``STATUS.RESYNC``
+       is set, a commit to one carrier clears within ``DRAIN + 64 + 2N``
+       cycles while the source is idle, ``STATUS`` keeps ``RESYNC`` set
+       and ``ALIGNED`` clear, and both return within ``N + 16`` reads once
+       the source resumes. Every beat matches
    * - ``direct_apply_spacing``
      - No input. For every spacing ``s`` from 2 to ``2N`` cycles, a commit to
        carrier 0 and one to carrier ``1 + (s - 2) mod (N - 1)`` are written
