@@ -35,6 +35,8 @@ module pzl_formal_props #(
     input wire [                     1:0] dmp_mod,
     input wire                            dmp_tlock,
     input wire                            dmp_clock,
+    input wire                            drop_valid,
+    input wire [$clog2(NUM_CARRIERS)-1:0] drop_slot,
     input wire                            ing_idle,
     input wire [   32*NUM_CARRIERS-1:0] ctx_shadow_cfg,
     input wire [   32*NUM_CARRIERS-1:0] ctx_shadow_step,
@@ -50,11 +52,15 @@ module pzl_formal_props #(
 );
 
   `include "pzl_defs.vh"
+  `include "pzl_ctx_defs.vh"
 
   localparam SLOT_W = $clog2(NUM_CARRIERS);
   localparam NUM_REPORTS = 6;
   localparam [15:0] COMMIT_ADDR = PZL_REG_COMMIT;
-  localparam [PZL_SEQ_W-1:0] SEQ_MAX = {PZL_SEQ_W{1'b1}};
+  localparam [15:0] COUNT_MAX = 16'hFFFF;
+  localparam HELD_MAX = PZL_FIFO_DEPTH + PZL_CTX_QUEUE_DEPTH;
+  localparam HELD_AW = $clog2(HELD_MAX + 1);
+  localparam HELD_SLOTS = 1 << HELD_AW;
   localparam LOAD_CYCLES = 2 * NUM_CARRIERS;
   localparam SHADOW_W = 32 + 32 + 32 + 24 + 32 + 32 + 11 + 48;
 
@@ -112,11 +118,18 @@ module pzl_formal_props #(
     end
 
     logic [PZL_SEQ_W-1:0] written;
-    logic [PZL_SEQ_W-1:0] next_out;
-    logic [PZL_SEQ_W-1:0] lost_seen;
+    logic                 staged;
+    logic [PZL_SEQ_W-1:0] staged_seq;
+    logic                 staged_tracked;
+    logic                 dropped;
+    logic [         15:0] reported;
     logic                 drops_cleared;
+    logic [PZL_SEQ_W-1:0] held_seq     [HELD_SLOTS];
+    logic                 held_drop    [HELD_SLOTS];
+    logic                 held_tracked [HELD_SLOTS];
+    logic [  HELD_AW-1:0] held_in;
+    logic [  HELD_AW-1:0] held_out;
     logic                 tracking;
-    logic [PZL_SEQ_W-1:0] track_seq;
     logic [         31:0] track_word;
     logic                 enabled;
     logic [          7:0] drain;
@@ -129,6 +142,11 @@ module pzl_formal_props #(
     logic                 last_pending;
     logic [ SHADOW_W-1:0] last_shadow;
 
+    wire                  token_tracked = token && !tracking;
+    wire                  drop_here = drop_valid && drop_slot == SLOT_W'(c);
+    wire                  kept = staged && !drop_here;
+    wire                  carrier_beat = beat && beat_carrier == SLOT_W'(c);
+    wire [   HELD_AW-1:0] held = held_in - held_out;
     wire                  idle = !enabled && drain == 8'd0;
     wire [           6:0] report_set = reports | {fifo_report, report_hit};
     wire                  accepted = commit_write && pwdata[c] && !pending;
@@ -144,39 +162,55 @@ module pzl_formal_props #(
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        written       <= '0;
-        next_out      <= '0;
-        lost_seen     <= '0;
-        drops_cleared <= 1'b0;
-        tracking      <= 1'b0;
-        track_seq     <= '0;
-        track_word    <= '0;
-        enabled       <= 1'b0;
-        drain         <= '0;
-        reports       <= '0;
-        fifo_report   <= 1'b0;
-        pending       <= 1'b0;
-        applied       <= 1'b0;
-        age           <= '0;
-        load          <= '0;
-        last_pending  <= 1'b0;
-        last_shadow   <= '0;
+        written        <= '0;
+        staged         <= 1'b0;
+        staged_seq     <= '0;
+        staged_tracked <= 1'b0;
+        dropped        <= 1'b0;
+        reported       <= '0;
+        drops_cleared  <= 1'b0;
+        held_in        <= '0;
+        held_out       <= '0;
+        tracking       <= 1'b0;
+        track_word     <= '0;
+        enabled        <= 1'b0;
+        drain          <= '0;
+        reports        <= '0;
+        fifo_report    <= 1'b0;
+        pending        <= 1'b0;
+        applied        <= 1'b0;
+        age            <= '0;
+        load           <= '0;
+        last_pending   <= 1'b0;
+        last_shadow    <= '0;
       end else begin
-        // symbols written and delivered
-        if (token) written <= written + 1'b1;
-        if (beat && beat_carrier == SLOT_W'(c)) begin
-          next_out  <= beat_seq + 1'b1;
-          lost_seen <= (lost_seen == SEQ_MAX) ? lost_seen : lost_seen + (beat_seq - next_out);
+        // every symbol takes the next number, and at the fifo write it is kept unless dropped
+        if (token) begin
+          written    <= written + 1'b1;
+          staged_seq <= written;
         end
+        staged         <= token;
+        staged_tracked <= token_tracked;
+        if (drop_here) dropped <= 1'b1;
+        else if (kept) dropped <= 1'b0;
+        if (drop_here && reported != COUNT_MAX) reported <= reported + 1'b1;
         if (drops_access && pwrite && carrier_index == SLOT_W'(c)) drops_cleared <= 1'b1;
 
-        // one symbol followed at a time from its write to its beat
-        if (tracking && beat && beat_carrier == SLOT_W'(c) && beat_seq - track_seq < 16'h8000) begin
-          tracking <= 1'b0;
-        end else if (!tracking && token) begin
+        // kept symbols in delivery order
+        if (kept) begin
+          held_seq[held_in]     <= staged_seq;
+          held_drop[held_in]    <= dropped;
+          held_tracked[held_in] <= staged_tracked;
+          held_in               <= held_in + 1'b1;
+        end
+        if (carrier_beat) held_out <= held_out + 1'b1;
+
+        // one symbol followed at a time from its token to its beat or its drop
+        if (token_tracked) begin
           tracking   <= 1'b1;
-          track_seq  <= written;
           track_word <= dmp_word;
+        end else if ((carrier_beat && held_tracked[held_out]) || (drop_here && staged_tracked)) begin
+          tracking <= 1'b0;
         end
 
         // commit, direct apply and the row load that follows it
@@ -217,30 +251,31 @@ module pzl_formal_props #(
       end
     end
 
-    wire carrier_beat = beat && beat_carrier == SLOT_W'(c);
-
     pzl_formal_sequence :
     assert property (@(posedge clk) disable iff (!rst_n)
-        carrier_beat |-> beat_seq - next_out < written - next_out);
+        carrier_beat |-> held != '0 && beat_seq == held_seq[held_out]);
 
     pzl_formal_fifo_read :
     assert property (@(posedge clk) disable iff (!rst_n)
-        m_axis_tvalid && beat_carrier == SLOT_W'(c) |-> beat_seq - next_out < written - next_out);
+        m_axis_tvalid && beat_carrier == SLOT_W'(c) |-> held != '0 && beat_seq == held_seq[held_out]);
 
     pzl_formal_drop_flag :
     assert property (@(posedge clk) disable iff (!rst_n)
-        carrier_beat |-> beat_drop == (beat_seq != next_out));
+        carrier_beat |-> beat_drop == held_drop[held_out]);
 
-    // a counter clear or saturation ends the comparison for the carrier
+    pzl_formal_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        held <= HELD_AW'(HELD_MAX));
+
+    // a counter clear ends the comparison for the carrier
     pzl_formal_drop_count :
     assert property (@(posedge clk) disable iff (!rst_n)
         drops_access && !pwrite && !pslverr && carrier_index == SLOT_W'(c) && !drops_cleared
-        && lost_seen != SEQ_MAX && written - next_out < 16'h8000
-        |-> prdata[15:0] >= lost_seen && prdata[15:0] - lost_seen <= written - next_out);
+        |-> prdata[15:0] == reported);
 
     pzl_formal_content :
     assert property (@(posedge clk) disable iff (!rst_n)
-        tracking && carrier_beat && beat_seq == track_seq |-> m_axis_tdata[31:0] == track_word);
+        carrier_beat && held_tracked[held_out] |-> m_axis_tdata[31:0] == track_word);
 
     pzl_formal_no_drop :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -302,6 +337,8 @@ bind pzl_ctx pzl_formal_props #(
     .dmp_mod          (dmp_mod),
     .dmp_tlock        (dmp_tlock),
     .dmp_clock        (dmp_clock),
+    .drop_valid       (ctx_drop_valid),
+    .drop_slot        (ctx_drop_slot),
     .ing_idle         (ing_idle),
     .ctx_shadow_cfg   (ctx_shadow_cfg),
     .ctx_shadow_step  (ctx_shadow_step),
@@ -465,10 +502,7 @@ module pzl_formal_egress_props #(
     input wire [$clog2(NUM_CARRIERS)+$clog2(FIFO_DEPTH)-1:0] fifo_write_address,
     input wire [                             SEQ_WIDTH+32:0] fifo_write_data,
     input wire                                               fifo_read,
-    input wire [$clog2(NUM_CARRIERS)+$clog2(FIFO_DEPTH)-1:0] fifo_read_address,
-    input wire                                               m_axis_tvalid,
-    input wire                                               m_axis_tready,
-    input wire [                                       63:0] m_axis_tdata
+    input wire [$clog2(NUM_CARRIERS)+$clog2(FIFO_DEPTH)-1:0] fifo_read_address
 );
 
   `include "pzl_defs.vh"
@@ -478,9 +512,6 @@ module pzl_formal_egress_props #(
   localparam COUNT_W = FIFO_AW + 1;
   localparam [COUNT_W-1:0] COUNT_FULL = FIFO_DEPTH;
 
-  wire                 beat = m_axis_tvalid && m_axis_tready;
-  wire [   SLOT_W-1:0] beat_carrier = m_axis_tdata[PZL_BEAT_CARRIER_LSB+:SLOT_W];
-  wire [SEQ_WIDTH-1:0] beat_seq = m_axis_tdata[PZL_BEAT_SEQ_LSB+:SEQ_WIDTH];
   wire [   SLOT_W-1:0] write_carrier = fifo_write_address[FIFO_AW+:SLOT_W];
   wire [  FIFO_AW-1:0] write_row = fifo_write_address[FIFO_AW-1:0];
   wire [SEQ_WIDTH-1:0] write_seq = fifo_write_data[32+:SEQ_WIDTH];
@@ -490,9 +521,7 @@ module pzl_formal_egress_props #(
 
   for (genvar c = 0; c < NUM_CARRIERS; c++) begin : g_carrier
     logic [SEQ_WIDTH-1:0] written;
-    logic [SEQ_WIDTH-1:0] next_out;
-    logic [SEQ_WIDTH-1:0] lost_seen;
-    logic [SEQ_WIDTH-1:0] drops;
+    logic                 staged;
     logic [  COUNT_W-1:0] stores;
     logic [  COUNT_W-1:0] fetches;
     logic                 dropped;
@@ -503,31 +532,25 @@ module pzl_formal_egress_props #(
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        written   <= '0;
-        next_out  <= '0;
-        lost_seen <= '0;
-        drops     <= '0;
-        stores    <= '0;
-        fetches   <= '0;
-        dropped   <= 1'b0;
+        written <= '0;
+        staged  <= 1'b0;
+        stores  <= '0;
+        fetches <= '0;
+        dropped <= 1'b0;
       end else begin
         if (dmp_valid && dmp_slot == SLOT_W'(c)) written <= written + 1'b1;
-        if (drop_here) drops <= drops + 1'b1;
+        staged <= dmp_valid && dmp_slot == SLOT_W'(c);
         if (write_here) stores <= stores + 1'b1;
         if (read_here) fetches <= fetches + 1'b1;
         if (drop_here) dropped <= 1'b1;
         else if (write_here) dropped <= 1'b0;
-        if (beat && beat_carrier == SLOT_W'(c)) begin
-          next_out  <= beat_seq + 1'b1;
-          lost_seen <= lost_seen + (beat_seq - next_out);
-        end
       end
     end
 
-    // every symbol skipped at the sink was reported as a drop, and no more than were written
+    // the symbol at the fifo write is either stored or reported as a drop
     pzl_formal_drop_events :
     assert property (@(posedge clk) disable iff (!rst_n)
-        SEQ_WIDTH'(drops - lost_seen) <= SEQ_WIDTH'(written - next_out));
+        staged || drop_here || write_here |-> staged && drop_here != write_here);
 
     // a stored symbol carries the number of symbols of its carrier written before it
     pzl_formal_egress_numbering :
@@ -564,10 +587,7 @@ bind pzl_ctx_egress pzl_formal_egress_props #(
     .fifo_write_address(u_fifo_ram.wr_addr),
     .fifo_write_data   (u_fifo_ram.wr_data),
     .fifo_read         (u_fifo_ram.rd_en),
-    .fifo_read_address (u_fifo_ram.rd_addr),
-    .m_axis_tvalid     (m_axis_tvalid),
-    .m_axis_tready     (m_axis_tready),
-    .m_axis_tdata      (m_axis_tdata)
+    .fifo_read_address (u_fifo_ram.rd_addr)
 );
 
 module pzl_formal_rmw_props #(

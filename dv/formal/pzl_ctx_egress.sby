@@ -11,8 +11,8 @@ covers: mode cover
 multiclock on
 prove: depth 4
 cover: depth 30
-wrap_cover: depth 48
-wrap_cover: skip 46
+wrap_cover: depth 62
+wrap_cover: skip 40
 timeout 420
 
 [engines]

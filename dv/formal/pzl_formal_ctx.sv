@@ -17,17 +17,21 @@ module pzl_formal_ctx (
     input wire        sample_idle,
     input wire [ 7:0] active_enable,
     input wire        track_carrier_in,
-    input wire [15:0] track_seq_in,
+    input wire        track_pick,
     input wire        backpressure_in
 );
 
   `include "pzl_defs.vh"
+  `include "pzl_ctx_defs.vh"
 
   localparam NUM_CARRIERS = 8;
   localparam SLOT_W = 3;
   localparam LIVE = 2;
   localparam NUM_REPORTS = 6;
   localparam [15:0] COMMIT_ADDR = PZL_REG_COMMIT;
+  localparam [15:0] COUNT_MAX = 16'hFFFF;
+  localparam HELD_AW = $clog2(PZL_FIFO_DEPTH + PZL_CTX_QUEUE_DEPTH + 1);
+  localparam HELD_SLOTS = 1 << HELD_AW;
 
   wire clk;
 
@@ -40,18 +44,15 @@ module pzl_formal_ctx (
   always @(posedge clk) rst_n <= 1'b1;
 
   // chosen once
-  reg        started = 1'b0;
-  reg        track_carrier_q;
-  reg [15:0] track_seq_q;
-  reg        backpressure_q;
-  wire       track_carrier = started ? track_carrier_q : track_carrier_in;
-  wire [15:0] track_seq = started ? track_seq_q : track_seq_in;
-  wire       backpressure = started ? backpressure_q : backpressure_in;
+  reg  started = 1'b0;
+  reg  track_carrier_q;
+  reg  backpressure_q;
+  wire track_carrier = started ? track_carrier_q : track_carrier_in;
+  wire backpressure = started ? backpressure_q : backpressure_in;
 
   always @(posedge clk) begin
     started         <= 1'b1;
     track_carrier_q <= track_carrier;
-    track_seq_q     <= track_seq;
     backpressure_q  <= backpressure;
   end
 
@@ -61,6 +62,7 @@ module pzl_formal_ctx (
   reg [      SLOT_W-1:0] dmp_slot;
   reg                    dmp_apply;
   reg [            31:0] dmp_data;
+  reg                    dmp_pick;
   reg [ NUM_REPORTS-1:0] applied_valid;
   reg [3*NUM_REPORTS-1:0] applied_slot;
   reg                    ing_gap_valid;
@@ -75,6 +77,7 @@ module pzl_formal_ctx (
     dmp_slot          <= token_slot;
     dmp_apply         <= token_apply;
     dmp_data          <= token_data;
+    dmp_pick          <= track_pick;
     applied_valid     <= report_valid;
     applied_slot      <= report_slot;
     ing_gap_valid     <= gap_valid;
@@ -208,54 +211,71 @@ module pzl_formal_ctx (
   wire              beat_drop = m_axis_tdata[PZL_BEAT_DROP_BIT];
   wire              beat = m_axis_tvalid && m_axis_tready;
 
+  // drop reports of the egress
+  wire              drop_valid = u_ctx.ctx_drop_valid;
+  wire [SLOT_W-1:0] drop_slot = u_ctx.ctx_drop_slot;
+
+  // the previous symbol token, now at the fifo write
+  reg              last_valid = 1'b0;
+  reg [SLOT_W-1:0] last_slot;
+  reg              last_tracked = 1'b0;
+
   // per-carrier model of the specification
-  reg  [      15:0] written       [LIVE];
-  reg  [      15:0] next_out      [LIVE];
-  reg  [      15:0] lost_seen     [LIVE];
-  reg               tracked_seen = 1'b0;
-  reg  [      31:0] tracked_data;
+  reg  [           15:0] written      [LIVE];
+  reg                    dropped      [LIVE];
+  reg  [           15:0] reported     [LIVE];
+  reg  [HELD_SLOTS*16-1:0] held_seq   [LIVE];
+  reg  [ HELD_SLOTS-1:0] held_drop    [LIVE];
+  reg  [ HELD_SLOTS-1:0] held_tracked [LIVE];
+  reg  [    HELD_AW-1:0] held_in      [LIVE];
+  reg  [    HELD_AW-1:0] held_out     [LIVE];
+  reg                    tracked_seen = 1'b0;
+  reg  [           31:0] tracked_data;
 
   initial begin
     for (int c = 0; c < LIVE; c++) begin
-      written[c]     = 16'd0;
-      next_out[c]    = 16'd0;
-      lost_seen[c]   = 16'd0;
+      written[c]  = 16'd0;
+      dropped[c]  = 1'b0;
+      reported[c] = 16'd0;
+      held_in[c]  = '0;
+      held_out[c] = '0;
     end
   end
 
   for (genvar c = 0; c < LIVE; c++) begin : g_model
     wire token = dmp_valid && dmp_slot == SLOT_W'(c);
+    wire drop_here = drop_valid && drop_slot == SLOT_W'(c);
+    wire kept = last_valid && last_slot == SLOT_W'(c) && !drop_here;
 
     always @(posedge clk) begin
       if (checking) begin
-        // symbols written and seen at the sink
+        // every symbol takes the next number, and at the fifo write it is kept unless dropped
         if (token) written[c] <= written[c] + 1'b1;
-        if (beat && beat_carrier == SLOT_W'(c)) begin
-          next_out[c]  <= beat_seq + 1'b1;
-          lost_seen[c] <= lost_seen[c] + (beat_seq - next_out[c]);
+        if (drop_here) dropped[c] <= 1'b1;
+        else if (kept) dropped[c] <= 1'b0;
+        if (drop_here && reported[c] != COUNT_MAX) reported[c] <= reported[c] + 1'b1;
+        if (kept) begin
+          held_seq[c][16*held_in[c]+:16] <= written[c] - 1'b1;
+          held_drop[c][held_in[c]]      <= dropped[c];
+          held_tracked[c][held_in[c]]   <= last_tracked;
+          held_in[c]                    <= held_in[c] + 1'b1;
         end
+        if (beat && beat_carrier == SLOT_W'(c)) held_out[c] <= held_out[c] + 1'b1;
       end
     end
   end
 
-  // tracked symbol
-  wire track_token = dmp_valid && dmp_slot == SLOT_W'(track_carrier)
-                     && written[track_carrier] == track_seq;
+  // tracked symbol, picked by a free input at any token of the tracked carrier
+  wire track_token = dmp_valid && dmp_slot == SLOT_W'(track_carrier) && dmp_pick && !tracked_seen;
 
   always @(posedge clk) begin
+    last_valid   <= dmp_valid && rst_n;
+    last_slot    <= dmp_slot;
+    last_tracked <= checking && track_token;
     if (checking && track_token) begin
       tracked_seen <= 1'b1;
       tracked_data <= dmp_data;
     end
-  end
-
-  // the previous symbol token, for the spacing of one carrier's symbols
-  reg              last_valid;
-  reg [SLOT_W-1:0] last_slot;
-
-  always @(posedge clk) begin
-    last_valid <= dmp_valid;
-    last_slot  <= dmp_slot;
   end
 
   // environment
@@ -292,27 +312,37 @@ module pzl_formal_ctx (
   end
 
   // properties, named as their concurrent forms in pzl_formal_props
-  wire [15:0] beat_next = next_out[beat_carrier[0]];
-  wire [15:0] beat_written = written[beat_carrier[0]];
-  wire        tracked_beat = beat && beat_carrier == SLOT_W'(track_carrier) && beat_seq == track_seq;
+  wire [HELD_AW-1:0] beat_head = held_out[beat_carrier[0]];
+  wire               beat_held = held_in[beat_carrier[0]] != beat_head;
+  wire [       15:0] beat_expected = held_seq[beat_carrier[0]][16*beat_head+:16];
+  wire               beat_dropped = held_drop[beat_carrier[0]][beat_head];
+  wire               tracked_beat = beat && beat_carrier < SLOT_W'(LIVE) && held_tracked[beat_carrier[0]][beat_head];
   wire        drops_read = access && !pwrite && carrier_space && carrier_index < 6'(LIVE)
                            && carrier_offset == PZL_CREG_DROPS;
-  wire [15:0] drops_lost = lost_seen[carrier_index[0]];
-  wire [15:0] drops_open = written[carrier_index[0]] - next_out[carrier_index[0]];
+  wire [15:0] drops_reported = reported[carrier_index[0]];
 
 `ifdef CHECK_FIFO
   always @* begin
-    if (checking && beat) pzl_formal_sequence: assert (beat_seq - beat_next < beat_written - beat_next);
+    if (checking && beat) pzl_formal_sequence: assert (beat_held && beat_seq == beat_expected);
   end
 
   always @* begin
     if (checking && m_axis_tvalid) begin
-      pzl_formal_fifo_read: assert (beat_carrier < SLOT_W'(LIVE) && beat_seq - beat_next < beat_written - beat_next);
+      pzl_formal_fifo_read: assert (beat_carrier < SLOT_W'(LIVE) && beat_held && beat_seq == beat_expected);
     end
   end
 
   always @* begin
-    if (checking && beat) pzl_formal_drop_flag: assert (beat_drop == (beat_seq != beat_next));
+    if (checking && beat) pzl_formal_drop_flag: assert (beat_drop == beat_dropped);
+  end
+
+  for (genvar c = 0; c < LIVE; c++) begin : g_held
+    always @* begin
+      if (checking) begin
+        pzl_formal_held: assert (HELD_AW'(held_in[c] - held_out[c])
+                                 <= HELD_AW'(PZL_FIFO_DEPTH + PZL_CTX_QUEUE_DEPTH));
+      end
+    end
   end
 
 
@@ -330,7 +360,7 @@ module pzl_formal_ctx (
 `ifdef CHECK_DROP_COUNT
   always @* begin
     if (checking && drops_read) begin
-      pzl_formal_drop_count: assert (prdata[15:0] >= drops_lost && prdata[15:0] - drops_lost <= drops_open);
+      pzl_formal_drop_count: assert (prdata[15:0] == drops_reported);
     end
   end
 `endif

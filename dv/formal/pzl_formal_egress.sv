@@ -9,7 +9,7 @@ module pzl_formal_egress #(
     input wire                            token_apply,
     input wire [                    31:0] token_data,
     input wire                            track_carrier_in,
-    input wire [           SEQ_WIDTH-1:0] track_seq_in,
+    input wire                            track_pick,
     input wire                            backpressure_in
 );
 
@@ -26,10 +26,11 @@ module pzl_formal_egress #(
   localparam WORD_W = 1 + SEQ_WIDTH + FIFO_AW;
   localparam SEQ_LSB = PZL_CTX_TOKEN_W;
   localparam [COUNT_W-1:0] COUNT_FULL = FIFO_DEPTH;
-
-  // symbols of one carrier written and not delivered, kept inside the sequence range
-  localparam [SEQ_WIDTH-1:0] OPEN_LIMIT = {SEQ_WIDTH{1'b1}};
   localparam [SEQ_WIDTH-1:0] SEQ_LAST = {SEQ_WIDTH{1'b1}};
+
+  // stored symbols of one carrier not yet delivered, at most FIFO_DEPTH + DEPTH
+  localparam HELD_AW = $clog2(FIFO_DEPTH + DEPTH + 1);
+  localparam HELD_SLOTS = 1 << HELD_AW;
 
   wire clk;
 
@@ -42,18 +43,15 @@ module pzl_formal_egress #(
   always @(posedge clk) rst_n <= 1'b1;
 
   // chosen once
-  reg                 started = 1'b0;
-  reg                 track_carrier_q;
-  reg [SEQ_WIDTH-1:0] track_seq_q;
-  reg                 backpressure_q;
-  wire                track_carrier = started ? track_carrier_q : track_carrier_in;
-  wire [SEQ_WIDTH-1:0] track_seq = started ? track_seq_q : track_seq_in;
-  wire                backpressure = started ? backpressure_q : backpressure_in;
+  reg  started = 1'b0;
+  reg  track_carrier_q;
+  reg  backpressure_q;
+  wire track_carrier = started ? track_carrier_q : track_carrier_in;
+  wire backpressure = started ? backpressure_q : backpressure_in;
 
   always @(posedge clk) begin
     started         <= 1'b1;
     track_carrier_q <= track_carrier;
-    track_seq_q     <= track_seq;
     backpressure_q  <= backpressure;
   end
 
@@ -63,6 +61,7 @@ module pzl_formal_egress #(
   reg [SLOT_W-1:0] dmp_slot;
   reg              dmp_apply;
   reg [      31:0] dmp_data;
+  reg              dmp_pick;
 
   always @(posedge clk) begin
     m_axis_tready <= sink_ready || !backpressure;
@@ -70,6 +69,7 @@ module pzl_formal_egress #(
     dmp_slot      <= token_slot;
     dmp_apply     <= token_apply;
     dmp_data      <= token_data;
+    dmp_pick      <= track_pick;
   end
 
   wire              m_axis_tvalid;
@@ -119,71 +119,81 @@ module pzl_formal_egress #(
   wire [SLOT_W-1:0] fetch_carrier = u_egress.u_fifo_ram.rd_addr[FIFO_AW+:SLOT_W];
   wire [FIFO_AW-1:0] fetch_row = u_egress.u_fifo_ram.rd_addr[FIFO_AW-1:0];
 
+  // the previous symbol token, now at the fifo write
+  reg              last_valid = 1'b0;
+  reg [SLOT_W-1:0] last_slot;
+  reg              last_tracked = 1'b0;
+
   // per-carrier model
-  reg  [SEQ_WIDTH-1:0] written       [LIVE];
-  reg  [SEQ_WIDTH-1:0] next_out      [LIVE];
-  reg  [SEQ_WIDTH-1:0] lost_seen     [LIVE];
-  reg  [SEQ_WIDTH-1:0] drops         [LIVE];
-  reg  [  COUNT_W-1:0] stores        [LIVE];
-  reg  [  COUNT_W-1:0] fetches       [LIVE];
-  reg                  dropped       [LIVE];
-  reg                  wrapped       [LIVE];
-  reg                  tracked_seen = 1'b0;
-  reg  [         31:0] tracked_data;
+  reg  [           SEQ_WIDTH-1:0] written       [LIVE];
+  reg  [             COUNT_W-1:0] stores        [LIVE];
+  reg  [             COUNT_W-1:0] fetches       [LIVE];
+  reg                             dropped       [LIVE];
+  reg  [           SEQ_WIDTH-1:0] next_out      [LIVE];
+  reg                             wrapped       [LIVE];
+  reg  [HELD_SLOTS*SEQ_WIDTH-1:0] held_seq      [LIVE];
+  reg  [          HELD_SLOTS-1:0] held_drop     [LIVE];
+  reg  [          HELD_SLOTS-1:0] held_tracked  [LIVE];
+  reg  [             HELD_AW-1:0] held_in       [LIVE];
+  reg  [             HELD_AW-1:0] held_out      [LIVE];
+  reg                             tracked_seen = 1'b0;
+  reg  [                    31:0] tracked_data;
 
   initial begin
     for (int c = 0; c < LIVE; c++) begin
-      written[c]   = '0;
-      next_out[c]  = '0;
-      lost_seen[c] = '0;
-      drops[c]     = '0;
-      stores[c]    = '0;
-      fetches[c]   = '0;
-      dropped[c]   = 1'b0;
-      wrapped[c]   = 1'b0;
+      written[c]  = '0;
+      stores[c]   = '0;
+      fetches[c]  = '0;
+      dropped[c]  = 1'b0;
+      next_out[c] = '0;
+      wrapped[c]  = 1'b0;
+      held_in[c]  = '0;
+      held_out[c] = '0;
     end
   end
 
   for (genvar c = 0; c < LIVE; c++) begin : g_model
     wire token = dmp_valid && dmp_slot == SLOT_W'(c);
     wire drop_here = drop_valid && drop_slot == SLOT_W'(c);
-    wire store_here = store && store_carrier == SLOT_W'(c);
+    wire staged = last_valid && last_slot == SLOT_W'(c);
+    wire kept = staged && !drop_here;
 
     always @(posedge clk) begin
       if (checking) begin
         if (token) written[c] <= written[c] + 1'b1;
         if (token && written[c] == SEQ_LAST) wrapped[c] <= 1'b1;
-        if (drop_here) drops[c] <= drops[c] + 1'b1;
-        if (store_here) stores[c] <= stores[c] + 1'b1;
+        if (store && store_carrier == SLOT_W'(c)) stores[c] <= stores[c] + 1'b1;
         if (fetch && fetch_carrier == SLOT_W'(c)) fetches[c] <= fetches[c] + 1'b1;
+
+        // a symbol at the fifo write is kept unless its drop is reported
         if (drop_here) dropped[c] <= 1'b1;
-        else if (store_here) dropped[c] <= 1'b0;
+        else if (kept) dropped[c] <= 1'b0;
+        if (kept) begin
+          held_seq[c][SEQ_WIDTH*held_in[c]+:SEQ_WIDTH] <= written[c] - 1'b1;
+          held_drop[c][held_in[c]]    <= dropped[c];
+          held_tracked[c][held_in[c]] <= last_tracked;
+          held_in[c]                  <= held_in[c] + 1'b1;
+        end
+
         if (beat && beat_carrier == SLOT_W'(c)) begin
-          next_out[c]  <= beat_seq + 1'b1;
-          lost_seen[c] <= lost_seen[c] + (beat_seq - next_out[c]);
+          held_out[c] <= held_out[c] + 1'b1;
+          next_out[c] <= beat_seq + 1'b1;
         end
       end
     end
   end
 
-  // tracked symbol
-  wire track_token = dmp_valid && dmp_slot == SLOT_W'(track_carrier)
-                     && written[track_carrier] == track_seq;
+  // tracked symbol, picked by a free input at any token of the tracked carrier
+  wire track_token = dmp_valid && dmp_slot == SLOT_W'(track_carrier) && dmp_pick && !tracked_seen;
 
   always @(posedge clk) begin
+    last_valid   <= dmp_valid && rst_n;
+    last_slot    <= dmp_slot;
+    last_tracked <= checking && track_token;
     if (checking && track_token) begin
       tracked_seen <= 1'b1;
       tracked_data <= dmp_data;
     end
-  end
-
-  // the previous symbol token, for the spacing of one carrier's symbols
-  reg              last_valid = 1'b0;
-  reg [SLOT_W-1:0] last_slot;
-
-  always @(posedge clk) begin
-    last_valid <= dmp_valid && rst_n;
-    last_slot  <= dmp_slot;
   end
 
   // environment
@@ -191,23 +201,24 @@ module pzl_formal_egress #(
     // the write word is read as a symbol arrives and written back one cycle later
     if (dmp_valid && last_valid) assume (dmp_slot != last_slot);
     if (dmp_valid) assume (dmp_slot < LIVE);
-    for (int c = 0; c < LIVE; c++) begin
-      if (dmp_valid && dmp_slot == SLOT_W'(c)) assume (written[c] - next_out[c] != OPEN_LIMIT);
-    end
 `ifdef COVER
     // the covers need no payload, which shortens the search
     assume (token_data == '0 && !token_apply);
 `endif
 `ifdef COVER_WRAP
-    // a wrap needs one carrier and no backpressure
-    assume (token_data == '0 && !token_apply && token_slot == '0 && sink_ready);
+    // One carrier at its highest rate and a sink that stays ready once it is, so that the
+    // solver reaches the run of 8 drops at cycle 30 within the time-out.
+    assume (token_data == '0 && !token_apply && token_slot == '0 && !track_pick && backpressure_in);
+    assume (token_valid == !dmp_valid && (sink_ready || !m_axis_tready));
 `endif
   end
 
   // properties, named as their concurrent forms in pzl_formal_props
-  wire [SEQ_WIDTH-1:0] beat_next = next_out[beat_carrier[0]];
-  wire [SEQ_WIDTH-1:0] beat_written = written[beat_carrier[0]];
-  wire                 tracked_beat = beat && beat_carrier == SLOT_W'(track_carrier) && beat_seq == track_seq;
+  wire [  HELD_AW-1:0] beat_head = held_out[beat_carrier[0]];
+  wire                 beat_held = held_in[beat_carrier[0]] != beat_head;
+  wire [SEQ_WIDTH-1:0] beat_expected = held_seq[beat_carrier[0]][SEQ_WIDTH*beat_head+:SEQ_WIDTH];
+  wire                 beat_dropped = held_drop[beat_carrier[0]][beat_head];
+  wire                 tracked_beat = beat && beat_carrier < LIVE && held_tracked[beat_carrier[0]][beat_head];
   wire [SEQ_WIDTH-1:0] store_written = written[store_carrier[0]];
   wire                 store_dropped = dropped[store_carrier[0]];
   wire [  COUNT_W-1:0] store_stores = stores[store_carrier[0]];
@@ -217,25 +228,30 @@ module pzl_formal_egress #(
 
 `ifdef CHECK_FIFO
   always @* begin
-    if (checking && beat) pzl_formal_sequence: assert (beat_seq - beat_next < beat_written - beat_next);
+    if (checking && beat) pzl_formal_sequence: assert (beat_held && beat_seq == beat_expected);
   end
 
   always @* begin
     if (checking && m_axis_tvalid) begin
       pzl_formal_fifo_read: assert (beat_carrier < LIVE && beat_seq_field == PZL_SEQ_W'(beat_seq)
-                                    && beat_seq - beat_next < beat_written - beat_next);
+                                    && beat_held && beat_seq == beat_expected);
     end
   end
 
   always @* begin
-    if (checking && beat) pzl_formal_drop_flag: assert (beat_drop == (beat_seq != beat_next));
+    if (checking && beat) pzl_formal_drop_flag: assert (beat_drop == beat_dropped);
   end
 
-  for (genvar c = 0; c < LIVE; c++) begin : g_counted
+  for (genvar c = 0; c < LIVE; c++) begin : g_held
     always @* begin
-      if (checking) begin
-        pzl_formal_drop_events: assert (drops[c] - lost_seen[c] <= written[c] - next_out[c]);
-      end
+      if (checking) pzl_formal_held: assert (HELD_AW'(held_in[c] - held_out[c]) <= HELD_AW'(FIFO_DEPTH + DEPTH));
+    end
+  end
+
+  always @* begin
+    if (checking && (last_valid || drop_valid || store)) begin
+      pzl_formal_drop_events: assert (last_valid && drop_valid != store
+                                      && (drop_valid ? drop_slot : store_carrier) == last_slot);
     end
   end
 
@@ -290,7 +306,8 @@ module pzl_formal_egress #(
     assign read_pointer[c] = u_egress.g_fifo[c].read_pointer_q;
   end
 
-  // every stored symbol of a carrier in delivery order: output queue, the read in flight, the fifo
+  // every stored symbol of a carrier in delivery order (output queue, the read in flight, the fifo),
+  // each against the model's symbol at the same place
   for (genvar c = 0; c < LIVE; c++) begin : g_chain
     wire [   WORD_W-1:0] word = word_valid[c] ? word_row[c] : {WORD_W{1'b0}};
     wire                 word_drop = word[WORD_W-1];
@@ -298,19 +315,20 @@ module pzl_formal_egress #(
     wire [  FIFO_AW-1:0] word_pointer = word[FIFO_AW-1:0];
     wire                 in_s0 = valid_s0 && slot_s0 == SLOT_W'(c);
 
-    reg [SEQ_WIDTH-1:0] expected;
-    reg [          2:0] front_held;
-    reg                 front_ok;
-    reg                 front_content_ok;
-    reg [   FIFO_W-1:0] entry;
-    reg                 present;
+    reg [HELD_AW-1:0] front_held;
+    reg [HELD_AW-1:0] place;
+    reg               front_ok;
+    reg               front_content_ok;
+    reg               front_dropped;
+    reg [ FIFO_W-1:0] entry;
+    reg               present;
 
     // the queue entries and the read in flight, in order
     always @* begin
-      expected         = next_out[c];
-      front_held       = 3'd0;
+      front_held       = '0;
       front_ok         = 1'b1;
       front_content_ok = 1'b1;
+      front_dropped    = 1'b0;
       for (int position = 0; position <= DEPTH; position++) begin
         if (position < DEPTH) begin
           present = queue_valid[position]
@@ -320,58 +338,51 @@ module pzl_formal_egress #(
           present = inflight && inflight_carrier == SLOT_W'(c);
           entry   = inflight_entry;
         end
+        place = held_out[c] + front_held;
         if (present) begin
-          front_held = front_held + 1'b1;
-          if (entry[SEQ_LSB+:SEQ_WIDTH] - next_out[c] < expected - next_out[c]
-              || entry[SEQ_LSB+:SEQ_WIDTH] - next_out[c] >= word_seq - next_out[c]
-              || entry[FIFO_W-1] != (entry[SEQ_LSB+:SEQ_WIDTH] != expected)) begin
+          front_held    = front_held + 1'b1;
+          front_dropped = front_dropped || held_drop[c][place];
+          if (entry[SEQ_LSB+:SEQ_WIDTH] != held_seq[c][SEQ_WIDTH*place+:SEQ_WIDTH]
+              || entry[FIFO_W-1] != held_drop[c][place]) begin
             front_ok = 1'b0;
           end
-          if (c == track_carrier && entry[SEQ_LSB+:SEQ_WIDTH] == track_seq
-              && !(tracked_seen && entry[31:0] == tracked_data)) begin
+          if (held_tracked[c][place] && !(tracked_seen && entry[31:0] == tracked_data)) begin
             front_content_ok = 1'b0;
           end
-          expected = entry[SEQ_LSB+:SEQ_WIDTH] + 1'b1;
         end
       end
     end
 
-    // the fifo rows, each checked against the row before it or, at the read pointer, against the front
+    // the fifo rows from the read pointer
     wire [FIFO_W-1:0] row[FIFO_DEPTH];
     wire [FIFO_DEPTH-1:0] row_bad;
     wire [FIFO_DEPTH-1:0] row_content_bad;
+    wire [FIFO_DEPTH-1:0] row_dropped;
 
     for (genvar r = 0; r < FIFO_DEPTH; r++) begin : g_row
       localparam [FIFO_AW-1:0] ROW = r;
-      localparam [FIFO_AW-1:0] PREVIOUS = r - 1;
 
-      wire [SEQ_WIDTH-1:0] seq = row[r][SEQ_LSB+:SEQ_WIDTH];
-      wire                 here = {1'b0, ROW - read_pointer[c]} < count[c];
-      wire [SEQ_WIDTH-1:0] after_previous = ROW == read_pointer[c] ? expected
-                                          : row[PREVIOUS][SEQ_LSB+:SEQ_WIDTH] + 1'b1;
+      wire [FIFO_AW-1:0] offset = ROW - read_pointer[c];
+      wire               here = {1'b0, offset} < count[c];
+      wire [HELD_AW-1:0] row_place = held_out[c] + front_held + HELD_AW'(offset);
 
       assign row[r] = u_egress.u_fifo_ram.g_flops.g_row[c*FIFO_DEPTH+r].row_q;
-      assign row_bad[r] = here && (seq - next_out[c] < after_previous - next_out[c]
-                                   || seq - next_out[c] >= word_seq - next_out[c]
-                                   || row[r][FIFO_W-1] != (seq != after_previous));
-      assign row_content_bad[r] = here && c == track_carrier && seq == track_seq
+      assign row_bad[r] = here && (row[r][SEQ_LSB+:SEQ_WIDTH] != held_seq[c][SEQ_WIDTH*row_place+:SEQ_WIDTH]
+                                   || row[r][FIFO_W-1] != held_drop[c][row_place]);
+      assign row_content_bad[r] = here && held_tracked[c][row_place]
                                   && !(tracked_seen && row[r][31:0] == tracked_data);
+      assign row_dropped[r] = here && held_drop[c][row_place];
     end
 
-    // the number the write word must follow
-    wire [  FIFO_AW-1:0] last_row = word_pointer - 1'b1;
-    wire [SEQ_WIDTH-1:0] tail = count[c] == '0 ? expected : row[last_row][SEQ_LSB+:SEQ_WIDTH] + 1'b1;
-    wire [          5:0] held = 6'(front_held) + 6'(count[c]);
-    wire                 order_ok = front_ok && row_bad == '0;
-    wire                 content_ok = front_content_ok && row_content_bad == '0;
+    wire [HELD_AW-1:0] held = held_in[c] - held_out[c];
+    wire               content_ok = front_content_ok && row_content_bad == '0;
 
 `ifndef SPEC_ONLY
     always @* begin
       if (checking) begin
         pzl_formal_egress_front_state: assert (front_ok);
         pzl_formal_egress_row_state: assert (row_bad == '0);
-        pzl_formal_egress_tail_state: assert (word_seq - next_out[c] >= tail - next_out[c]
-                                              && word_drop == (word_seq != tail));
+        pzl_formal_egress_held_state: assert (held == front_held + HELD_AW'(count[c]));
 `ifdef CHECK_CONTENT
         pzl_formal_egress_content_state: assert (content_ok);
 `endif
@@ -380,15 +391,13 @@ module pzl_formal_egress #(
         pzl_formal_egress_count_state: assert (count[c] <= COUNT_FULL && count[c] == stores[c] - fetches[c]
                                                && word_pointer == stores[c][FIFO_AW-1:0]
                                                && read_pointer[c] == fetches[c][FIFO_AW-1:0]);
-        pzl_formal_egress_drop_state: assert (drops[c] - lost_seen[c] == word_seq - next_out[c] - SEQ_WIDTH'(held));
 `ifdef CHECK_NO_DROP
         if (!backpressure) begin
-          pzl_formal_egress_gapless_state: assert (drops[c] == '0 && lost_seen[c] == '0
-                                                   && word_seq - next_out[c] == SEQ_WIDTH'(held));
+          pzl_formal_egress_gapless_state: assert (!dropped[c] && !front_dropped && row_dropped == '0);
         end
 `endif
 `ifdef CHECK_CONTENT
-        if (in_s0 && c == track_carrier && word_seq == track_seq) begin
+        if (in_s0 && last_tracked) begin
           pzl_formal_egress_token_state: assert (tracked_seen && token_s0 == tracked_data);
         end
 `endif
@@ -415,16 +424,15 @@ module pzl_formal_egress #(
   // the model starts with the unit's reset
   always @* begin
     pzl_formal_egress_reset_state: assert (started == rst_n && (rst_n || (!tracked_seen && !last_valid
-                                           && written[0] == '0 && written[1] == '0 && next_out[0] == '0
-                                           && next_out[1] == '0 && lost_seen[0] == '0 && lost_seen[1] == '0
-                                           && drops[0] == '0 && drops[1] == '0 && stores[0] == '0
-                                           && stores[1] == '0 && fetches[0] == '0 && fetches[1] == '0
-                                           && !dropped[0] && !dropped[1])));
+                                           && !last_tracked && written[0] == '0 && written[1] == '0
+                                           && stores[0] == '0 && stores[1] == '0 && fetches[0] == '0
+                                           && fetches[1] == '0 && !dropped[0] && !dropped[1]
+                                           && held_in[0] == held_out[0] && held_in[1] == held_out[1])));
   end
 
   always @* begin
     if (checking) begin
-      pzl_formal_egress_stage_state: assert (valid_s0 == last_valid
+      pzl_formal_egress_stage_state: assert (valid_s0 == last_valid && (!last_tracked || last_valid)
                                              && (!valid_s0 || (slot_s0 == last_slot && slot_s0 < LIVE
                                                  && (!word_valid[slot_s0] || word_read == word_row[slot_s0]))));
       pzl_formal_egress_queue_state: assert ((queue_valid & (queue_valid + 1'b1)) == '0
@@ -455,6 +463,7 @@ module pzl_formal_egress #(
   always @* begin
     if (checking) begin
       pzl_formal_cover_egress_wrap: cover (beat && beat_carrier == SLOT_W'(0) && beat_seq == '0 && wrapped[0]);
+      pzl_formal_cover_egress_lap: cover (beat && beat_carrier == SLOT_W'(0) && beat_drop && beat_seq == next_out[0]);
     end
   end
 `endif
