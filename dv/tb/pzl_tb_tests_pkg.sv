@@ -1019,6 +1019,92 @@ package pzl_tb_tests_pkg;
     endtask
   endclass
 
+  // one carrier stalled from reset for more than 65,536 symbols
+  class pzl_test_long_stall extends pzl_test;
+    function new(pzl_env environment);
+      super.new(environment);
+    endfunction
+
+    virtual task body();
+      int target = pick_carrier(2);
+      int held = FIFO_DEPTH + 3;
+      int trimmed = 0;
+      int status;
+      int total;
+      int difference;
+      bit [63:0] stalled;
+      bit [63:0] beats[$];
+
+      // the sink is never ready from reset on
+      env.scoreboard.drops_allowed = 1;
+      env.scoreboard.record_enable = 1;
+      env.source.loop = 1;
+      env.sink.ready_percent = 0;
+      env.reset();
+      env.source.load({env.stim_path("wrap"), ".bin"});
+      env.configure("wrap", 0);
+      for (int c = 0; c < num_carriers; c++)
+        if (c != target) env.write_ok(carrier_reg(c, CREG_CFG), env.shadow_cfg[c] & ~1);
+      env.write_ok(REG_COMMIT, (1 << num_carriers) - 1);
+      env.wait_commit_clear((1 << num_carriers) - 1, 64 + env.load_lag());
+      env.source.running = 1;
+
+      // Every symbol after the first 19 is dropped, so it is taken out of the scoreboard's queue.
+      // Left in, it would be matched by SEQ against a stored symbol 65,536 symbols later.
+      while (trimmed + held < 65536 + 400) begin
+        env.wait_cycles(1024);
+        env.scoreboard.pull_all();
+        while (env.scoreboard.expected[target].size() > held) begin
+          env.scoreboard.expected[target].delete(held);
+          trimmed++;
+        end
+      end
+
+      // symbols of the last 2,048 cycles stay for the scoreboard to skip
+      env.wait_cycles(2048);
+      stalled = env.vif.m_tdata;
+      if (env.vif.m_tvalid !== 1'b1 || int'(stalled[60:56]) != target || stalled[47:32] != 0 ||
+          stalled[48])
+        fail($sformatf("stalled beat %016h, valid %b", stalled, env.vif.m_tvalid));
+      env.expect_read(carrier_reg(target, CREG_DROPS), 65535);
+      env.read_value(REG_IRQ_STATUS, status);
+      if (!status[IRQ_DROP]) fail("IRQ_STATUS.DROP not set during the stall");
+
+      env.sink.always_ready();
+      env.wait_cycles(4000);
+      env.drain();
+      env.expect_read(carrier_reg(target, CREG_DROPS), 65535);
+
+      // stored symbols, then one beat with DROP and the SEQ difference modulo 65,536
+      beats = env.scoreboard.recorded[target];
+      total = trimmed + env.scoreboard.dropped[target];
+      if (beats.size() < held + 100) begin
+        fail($sformatf("only %0d beats after the stall", beats.size()));
+        return;
+      end
+      if (beats[0] != stalled) fail($sformatf("first beat %016h, stalled %016h", beats[0], stalled));
+      for (int k = 0; k < held; k++)
+        if (beats[k][47:32] != 16'(k) || beats[k][48])
+          fail($sformatf("beat %0d: SEQ %0d DROP %0d", k, beats[k][47:32], beats[k][48]));
+      difference = int'(16'(beats[held][47:32] - beats[held-1][47:32]));
+      if (!beats[held][48] || difference != (total + 1) % 65536)
+        fail($sformatf("beat %0d: SEQ %0d DROP %0d after %0d drops", held, beats[held][47:32],
+                       beats[held][48], total));
+      if (total <= 65536) fail($sformatf("only %0d drops", total));
+      for (int k = held + 1; k < beats.size(); k++)
+        if (beats[k][48] || beats[k][47:32] != beats[k-1][47:32] + 16'd1) begin
+          fail($sformatf("beat %0d: SEQ %0d DROP %0d after SEQ %0d", k, beats[k][47:32],
+                         beats[k][48], beats[k-1][47:32]));
+          break;
+        end
+      note($sformatf("carrier %0d: %0d drops, SEQ %0d to %0d with DROP", target, total,
+                     beats[held-1][47:32], beats[held][47:32]));
+
+      env.scoreboard.dropped[target] += trimmed;
+      env.check_symbol_rate(1 << target);
+    endtask
+  endclass
+
   task automatic run(virtual pzl_tb_if bus, int carriers);
     string name;
     int seed;
@@ -1127,6 +1213,10 @@ package pzl_tb_tests_pkg;
       end
       "carrier_switch": begin
         pzl_test_carrier_switch t = new(env);
+        test = t;
+      end
+      "long_stall": begin
+        pzl_test_long_stall t = new(env);
         test = t;
       end
       default: $fatal(1, "unknown test %s", name);

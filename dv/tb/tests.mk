@@ -28,12 +28,12 @@ TB_SCENARIOS := $(basename $(notdir $(wildcard $(TB_CASES)/*.json)))
 TB_STIM_N8 := $(patsubst %,$(TB_STIM)/%-n8.bin,$(TB_SCENARIOS))
 TB_STIM_N32 := $(patsubst %,$(TB_STIM)/%-n32.bin,$(TB_SCENARIOS))
 
-# tests on both builds; seq_wrap and counter_limits need about 65,536 * N cycles, so they run at
-# N = 8 only
+# tests on both builds; seq_wrap, counter_limits and long_stall need about 65,536 * N cycles or
+# more, so they run at N = 8 only
 TB_TESTS := random_qpsk random_mixed ratio_edges nco_drift all_zero gaps backpressure \
   isolation commit_disabled disable_reenable pending_write shadow_set limits reconfig resync \
   resync_idle reset_mid rand_init apb_rules
-TB_TESTS_N8_ONLY := seq_wrap counter_limits
+TB_TESTS_N8_ONLY := seq_wrap counter_limits long_stall
 
 .PHONY: tb-build-n8 tb-build-n32 tb-stim tb-all tb-clean tb-ser tb-generator \
   $(addprefix tb-,$(TB_TESTS) $(TB_TESTS_N8_ONLY))
