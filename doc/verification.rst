@@ -1496,8 +1496,8 @@ FIFO writes and reads and beat content are also stated on
 ``pzl_ctx_egress`` alone, the part of ``pzl_ctx`` that holds the write
 words, the FIFOs and the output queue. They are proved there without a
 bound at a FIFO depth of 2 and a 3-bit sequence number, where full FIFOs,
-drops and the sequence wrap lie within a few cycles of reset
-(`Output FIFO`_).
+drops, the sequence wrap and runs of more drops than ``SEQ`` can count lie
+within a few tens of cycles of reset (`Output FIFO`_).
 
 Isolation is proved unit by unit on two copies of a unit that share the
 stimulus of carrier A and leave carrier B free, with the arithmetic blocks
@@ -1567,8 +1567,9 @@ input is registered in the harness so that it changes only at a rising
 clock edge. Every harness resets the unit in the first cycle only, and
 registers without reset (the FIFO storage) start at any value. Yosys-slang
 takes neither ``$anyconst`` nor ``(* anyconst *)``, so a value chosen once
-(the tracked carrier and sequence number, the sink mode) is an input
-captured in the first cycle and held.
+(the tracked carrier, the sink mode) is an input captured in the first
+cycle and held. The tracked symbol is the first token of the tracked
+carrier that arrives with a free input high, so it can be any symbol.
 
 Commit rules
 ~~~~~~~~~~~~
@@ -1853,8 +1854,8 @@ from the ``2N`` spacing at the demapper input. The sink is free, or held
 ready when the sink mode chosen in the first cycle is "no backpressure".
 
 The proof sets the two size parameters of the unit below the product
-values, so that a full FIFO, a drop and a sequence wrap lie a few cycles
-from reset.
+values, so that a full FIFO, a drop, a sequence wrap and a run of
+``2^SEQ_WIDTH`` drops lie a few tens of cycles from reset.
 
 .. list-table::
    :header-rows: 1
@@ -1876,25 +1877,25 @@ from reset.
    * - ``SEQ_WIDTH``
      - 16
      - 3
-     - Up to ``2^SEQ_WIDTH - 1`` symbols of a carrier written and not
-       delivered (65,535 and 7)
+     - A run of ``2^SEQ_WIDTH`` drops between two stored symbols moves
+       ``SEQ`` by one, as no drop would (65,536 and 8)
 
-One restriction applies: a symbol of a carrier never arrives while
-``2^SEQ_WIDTH - 1`` symbols of that carrier are written and not yet
-delivered (``OPEN_LIMIT``). With more, the number of symbols that a beat
-skips is no longer determined by ``SEQ``, as :doc:`interface` states for
-65,535 drops. The restriction still leaves room for drops, because the
-FIFO and the output queue hold at most ``FIFO_DEPTH`` + 3 symbols of a
-carrier, fewer than ``2^SEQ_WIDTH - 1`` at both sizes.
+The harness does not limit the number of symbols of a carrier that are
+written and not yet delivered, so a run of drops of any length between two
+stored symbols is part of the proof.
 
-The model counts, per carrier, the symbols written, the sequence number
-expected next at the sink, the symbols skipped at the sink, the drop reports
-(``ctx_drop_valid``), and the FIFO writes and reads at the ports of the FIFO
-storage. A flag per carrier is set by a drop report and cleared by a FIFO
-write. The model also records one tracked symbol, chosen by carrier and
-sequence number in the first cycle. All counters are ``SEQ_WIDTH`` bits wide
-or, for the FIFO writes and reads, one bit wider than a pointer, and every
-comparison is taken modulo their range.
+The model numbers the symbols of each carrier modulo ``2^SEQ_WIDTH`` and
+counts the FIFO writes and reads at the ports of the FIFO storage. The
+symbol at the FIFO write, which is the token of the previous cycle, is kept
+unless a drop of its carrier is reported in that cycle
+(``ctx_drop_valid``). A flag per carrier is set by a drop report and
+cleared by a kept symbol. The kept symbols that are not yet delivered wait
+in a queue per carrier, in delivery order, each with its number and with
+the flag as it was at its FIFO write. A beat takes the oldest entry of its
+carrier. The queue has 8 places, more than the ``FIFO_DEPTH`` + 3 symbols
+that a carrier can hold. The model also marks one tracked symbol in the
+queue and records its data. Every counter wraps, and every comparison is
+taken modulo its range.
 
 .. list-table::
    :header-rows: 1
@@ -1903,11 +1904,12 @@ comparison is taken modulo their range.
    * - Property
      - Statement
    * - ``pzl_formal_sequence``, ``pzl_formal_fifo_read``,
-       ``pzl_formal_drop_flag``
-     - As for ``pzl_ctx`` below: a beat is of a live carrier, its ``SEQ``
-       lies among the symbols written and not yet delivered, and ``DROP``
-       is set exactly when ``SEQ`` skips the expected number. The upper bits
-       of ``SEQ`` above ``SEQ_WIDTH`` are zero
+       ``pzl_formal_drop_flag``, ``pzl_formal_held``
+     - As for ``pzl_ctx`` below: a beat is of a live carrier and is the
+       oldest kept symbol of that carrier not yet delivered, with its number
+       in ``SEQ`` and its flag in ``DROP``, and a carrier holds at most
+       ``FIFO_DEPTH`` + 3 kept symbols. The upper bits of ``SEQ`` above
+       ``SEQ_WIDTH`` are zero
    * - ``pzl_formal_egress_numbering``
      - A FIFO write of a carrier carries the number of symbols of that
        carrier written before it, so numbers rise by one per symbol, stored
@@ -1923,44 +1925,45 @@ comparison is taken modulo their range.
      - A FIFO read finds at least one entry of its carrier written and not
        read, and reads the oldest one
    * - ``pzl_formal_drop_events``
-     - The drop reports of a carrier exceed the symbols skipped at its sink
-       by at most its symbols written and not yet delivered, so every
-       skipped symbol was reported and no symbol is reported twice
+     - The symbol at the FIFO write is either stored or reported as a drop,
+       and no other FIFO write or drop report occurs. No symbol is therefore
+       reported twice, and a symbol missing at the sink was reported
    * - ``pzl_formal_no_drop``
      - Without backpressure no beat carries ``DROP``
    * - ``pzl_formal_content``
-     - The beat with the tracked carrier and ``SEQ`` carries bits
-       ``[31:0]`` of exactly the token that took that number
+     - The beat of the tracked symbol carries bits ``[31:0]`` of the
+       tracked token
 
 The invariants (``pzl_formal_egress_*_state``) list every stored symbol of
 a carrier in delivery order: the output queue entries of the carrier, the
-read in flight and the ``count`` FIFO rows from the read pointer. Along this
-list the sequence numbers rise within the window from the expected number
-to the write word's number, and each drop flag is set exactly when its
-number skips the previous one plus one (``front``, ``row`` and ``tail``).
-The write word's number equals the symbols written less a symbol in the
-input stage, and its drop flag equals the model's flag (``word``). The
-count equals the FIFO writes less the reads, the write pointer and the read
-pointer equal these counters modulo ``FIFO_DEPTH``, and the count never
-exceeds ``FIFO_DEPTH`` (``count``). The drop reports not yet seen at the
-sink equal the numbers in the window that are not stored (``drop``). The
-queue fills from entry 0, holds only carriers 0 and 1 and has no more
-entries than the read issue allows, and the idle carriers have empty FIFOs
-and no write word. Without backpressure at most one symbol waits in the
-FIFOs, at most one in the queue, and no symbol is missing from the window.
-For ``pzl_formal_content`` every stored symbol with the tracked number holds
-the tracked data. The invariants read the FIFO rows and the write-word rows
+read in flight and the ``count`` FIFO rows from the read pointer. The
+symbol at each place of this list has the number and the drop flag of the
+model's queue entry at the same place (``front`` and ``row``), and the list
+is as long as the model's queue (``held``). The write word's number equals
+the symbols written less a symbol in the input stage, and its drop flag
+equals the model's flag (``word``). The count equals the FIFO writes less
+the reads, the write pointer and the read pointer equal these counters
+modulo ``FIFO_DEPTH``, and the count never exceeds ``FIFO_DEPTH``
+(``count``). The queue fills from entry 0, holds only carriers 0 and 1 and
+has no more entries than the read issue allows, and the idle carriers have
+empty FIFOs and no write word. Without backpressure at most one symbol
+waits in the FIFOs and at most one in the queue, and neither these symbols
+nor the model's flag carry a drop. For ``pzl_formal_content`` every stored
+symbol that the model marks as tracked, and the tracked token in the input
+stage, hold the tracked data. The invariants read the FIFO rows and the write-word rows
 by their hierarchical names, so a rename of these must be followed in the
 harness.
 
 Every invariant holds for any value of the pointers, counts and sequence
 numbers, and the induction step closes within its depth of two cycles, so
 the three proofs hold in every reachable state. At the proof sizes these
-states include full FIFOs, drops, pointer wraps and the wrap of the
-sequence number from 7 to 0. The cover run ``egress-cover`` reaches a full
-FIFO, a drop, a FIFO write with the drop flag and a beat with ``DROP``, and
-``egress-wrap_cover`` reaches a beat with ``SEQ`` 0 after the sequence
-number has wrapped.
+states include full FIFOs, drops, pointer wraps, the wrap of the sequence
+number from 7 to 0 and runs of any number of drops. The cover run
+``egress-cover`` reaches a full FIFO, a drop, a FIFO write with the drop
+flag and a beat with ``DROP``. ``egress-wrap_cover`` reaches a beat with
+``SEQ`` 0 after the sequence number has wrapped, and a beat with ``DROP``
+whose ``SEQ`` is one above that of the carrier's previous beat, which is
+what a sink sees after exactly 8 drops.
 
 The proof covers the product sizes for the following reasons.
 
@@ -1975,9 +1978,10 @@ The proof covers the product sizes for the following reasons.
   they compare and do not name a particular value, so they read the same at
   the product sizes.
 * What depends on the sizes is the number of symbols a carrier can hold,
-  ``FIFO_DEPTH`` + 3, and ``OPEN_LIMIT``. The argument above needs
-  ``FIFO_DEPTH + 3 < 2^SEQ_WIDTH - 1``, which holds at both sizes. The
-  carrier count is that of the small build, with two carriers live.
+  ``FIFO_DEPTH`` + 3, which sets the size of the model's queue, and the
+  length of a drop run at which ``SEQ`` repeats, ``2^SEQ_WIDTH``, which the
+  model does not limit. The carrier count is that of the small build, with
+  two carriers live.
 * The FIFO storage differs in kind. At the proof sizes it is 16 words of
   36 bits, below the 4,096-bit limit of ``pzl_ram_1r1w``, so the proof runs
   on its flop view (one gated row per word and a gated read register). The
@@ -2043,9 +2047,14 @@ the bus idle (``fifo``, ``content``) or limit it to ``DROPS`` reads
 (``drop_count``) without losing a case, and the check fails if the storage
 rework adds such a path.
 
-A beat is a cycle with ``m_axis_tvalid`` and ``m_axis_tready`` high. Per
-carrier the model counts the tokens written (``dmp_valid``), the sequence
-number expected next at the sink and the symbols skipped at the sink.
+A beat is a cycle with ``m_axis_tvalid`` and ``m_axis_tready`` high. The
+model is that of `Output FIFO`_ at the product sizes. Per carrier it numbers
+the tokens (``dmp_valid``) modulo 65,536, keeps the symbols whose drop is
+not reported at the FIFO write in the next cycle, and queues the kept
+symbols not yet delivered with their numbers and drop flags, in 32 places.
+It also counts the drop reports, saturating at 65,535. The drop reports
+(``ctx_drop_valid`` of ``pzl_ctx_egress``) are the only internal signal the
+model reads.
 
 .. list-table::
    :header-rows: 1
@@ -2054,26 +2063,33 @@ number expected next at the sink and the symbols skipped at the sink.
    * - Property
      - Statement
    * - ``pzl_formal_sequence``
-     - A beat's ``SEQ`` lies between the expected number and the last
-       number written, so it is never a repeat, never out of order and never
-       a symbol that was not written
+     - A beat is the oldest kept symbol of its carrier not yet delivered,
+       and its ``SEQ`` is that symbol's number. It is never a repeat, never
+       out of order and never a symbol that was not written, and after a
+       run of drops ``SEQ`` has moved by the run's length plus one, modulo
+       65,536
    * - ``pzl_formal_fifo_read``
      - While ``m_axis_tvalid`` is high, stalled or not, the beat is of a
-       live carrier and its ``SEQ`` lies among the symbols written and not
-       yet delivered. A read of an empty FIFO would present a stale or
-       uninitialized word and fail here
+       live carrier and is the oldest kept symbol of that carrier not yet
+       delivered, with its number in ``SEQ``. A read of an empty FIFO would
+       present a stale or uninitialized word and fail here
    * - ``pzl_formal_drop_flag``
-     - ``DROP`` is set exactly when the beat's ``SEQ`` skips the expected
-       number
+     - ``DROP`` is set exactly when a drop of the carrier was reported
+       between the beat's symbol and the carrier's previous kept symbol,
+       for any number of drops
+   * - ``pzl_formal_held``
+     - A carrier holds at most 19 kept symbols that are not yet delivered,
+       in its 16 FIFO entries and the three-entry output queue
    * - ``pzl_formal_no_drop``
      - Without backpressure no beat carries ``DROP``
    * - ``pzl_formal_content``
-     - The beat with the tracked carrier and ``SEQ`` carries bits
-       ``[31:0]`` of exactly the token that took that number
+     - The beat of the tracked symbol carries bits ``[31:0]`` of the
+       tracked token
    * - ``pzl_formal_drop_count``
-     - A ``DROPS`` read returns at least the symbols skipped at the sink and
-       at most that plus the symbols written and not yet delivered, so no
-       symbol is lost without being counted
+     - A ``DROPS`` read returns the drop reports of its carrier before the
+       read, saturated at 65,535. ``pzl_formal_sequence`` ties the drop
+       reports to the symbols missing at the sink, so no symbol is lost
+       without being counted
 
 Isolation
 ~~~~~~~~~
@@ -2200,9 +2216,9 @@ Results
 A depth is given in clock cycles, reset cycle included. Times are
 wall-clock seconds of one run during a ``make formal`` with two runs in
 parallel on the shared machine, and vary with its load. The ``egress-*``
-times are of single runs, one at a time, while the machine had a load
-average of about 22 on its 8 cores. Less loaded, ``egress-fifo`` took 31 s
-and ``egress-content`` 46 s.
+and ``ctx-*`` times are of single runs, one at a time beside one
+simulation, while the machine had a load average of about 9 on its 8
+cores.
 
 .. list-table::
    :header-rows: 1
@@ -2263,38 +2279,38 @@ and ``egress-content`` 46 s.
      - smtbmc bitwuzla
      - 141 s
    * - ``egress-fifo``
-     - ``sequence``, ``fifo_read``, ``drop_flag``, ``drop_events``,
-       ``egress_numbering``, ``egress_drop_mark``, ``egress_no_overwrite``,
-       ``egress_no_overread`` and the invariants, FIFO depth 2, 3-bit
-       sequence
+     - ``sequence``, ``fifo_read``, ``drop_flag``, ``held``,
+       ``drop_events``, ``egress_numbering``, ``egress_drop_mark``,
+       ``egress_no_overwrite``, ``egress_no_overread`` and the invariants,
+       FIFO depth 2, 3-bit sequence
      - Unbounded, k-induction over 2 cycles
      - smtbmc bitwuzla
-     - 95 s (single run)
+     - 13 s
    * - ``egress-no_drop``
      - ``no_drop`` and the invariants, same sizes
      - Unbounded, k-induction over 2 cycles
      - smtbmc bitwuzla
-     - 131 s (single run)
+     - 10 s
    * - ``egress-content``
      - ``content`` and the invariants, same sizes
      - Unbounded, k-induction over 2 cycles
      - smtbmc bitwuzla
-     - 123 s (single run)
+     - 9 s
    * - ``ctx-fifo``
-     - ``sequence``, ``fifo_read``, ``drop_flag``, ``no_drop``
+     - ``sequence``, ``fifo_read``, ``drop_flag``, ``held``, ``no_drop``
      - Bounded, 11 cycles
      - abc bmc3
-     - 26 s
+     - 30 s
    * - ``ctx-content``
      - ``content``
      - Bounded, 12 cycles
      - abc bmc3
-     - 28 s
+     - 30 s
    * - ``ctx-drop_count``
      - ``drop_count``
      - Bounded, 12 cycles
      - abc bmc3
-     - 35 s
+     - 14 s
    * - ``iso-beats``
      - ``iso_beats``, ``fifo_state``, ``flow_state``, ``token_state`` and
        ``egress_state``
@@ -2319,12 +2335,12 @@ and ``egress-content`` 46 s.
      - The covers listed below
      - Cover
      - smtbmc yices
-     - 8, 93, 5, 9, 10, 212, 15, 28, 190, 31 and 175 s
+     - 8, 93, 5, 9, 10, 212, 15, 28, 190, 26 and 175 s
    * - ``egress-cover``, ``egress-wrap_cover``
      - The covers listed below
      - Cover
      - smtbmc yices
-     - 185 and 182 s (single runs)
+     - 26 and 73 s
 
 The commit, spacing and egress proofs hold in every reachable state, so
 they need no depth argument. They close within a few cycles because the invariants
@@ -2336,7 +2352,7 @@ The bounded depths reach the following. Up to ten tokens after reset, beats
 of both carriers, the output queue filling under backpressure and reads of
 words written a few cycles earlier. They do not reach a full FIFO (20
 symbols of one carrier), a drop or a pointer wrap, which need 22 and more
-cycles. The ``egress-*`` proofs hold these cases at their smaller sizes. ``ctx-fifo`` stops one cycle short of the others because its four
+cycles. The ``egress-*`` proofs hold these cases at their smaller sizes. ``ctx-fifo`` stops one cycle short of the others because its
 properties together took over five minutes at 12 cycles. Each of these runs
 slowed down sharply from about 11 cycles on with abc bmc3 and with smtbmc
 (yices, bitwuzla and boolector), and abc pdr run for several minutes did
@@ -2345,8 +2361,8 @@ around them and independent sinks, since two copies reach only 8 cycles in
 the time budget. Its property holds only below one ``SEQ`` wrap. With one
 sink stalled while 65,536 symbols of A arrive, the two copies can deliver
 different symbols under the same ``SEQ``, so an unbounded form would need
-the bound on outstanding symbols and the content and order invariants of
-the ``egress-*`` proofs, which do not close at the product's FIFO depth and
+the model queue and the content and order invariants of the ``egress-*``
+proofs, which do not close at the product's FIFO depth and
 ``SEQ`` width (`Output FIFO`_). A k-induction of ``iso_tracked`` over 4
 cycles with the invariants of ``iso-config`` ended ``UNKNOWN`` after 50 s.
 A second form was tried without a bound: in runs in which neither copy
@@ -2423,14 +2439,18 @@ carrier 0 alone.
        with the drop flag (cycle 10) and a beat with ``DROP`` (cycle 13),
        with the payload held at zero
    * - ``egress-wrap_cover``
-     - 24, checked from cycle 23
+     - 31, checked from cycle 20
      - A beat of carrier 0 with ``SEQ`` = 0 after its sequence number has
-       wrapped from 7. This needs nine symbols of one carrier, at least two
-       cycles apart, so it lies about 21 cycles from reset. The solver
-       looks for it only in cycle 23 (steps 46 and 47), because showing it
-       unreachable at every earlier step is slow: a run that checked every
-       step had not left step 41 after more than a minute. The run holds
-       the payload at zero, uses carrier 0 alone and keeps the sink ready
+       wrapped from 7 (cycle 20), and a beat of carrier 0 with ``DROP`` and
+       a ``SEQ`` one above that of its previous beat, after exactly 8 drops
+       (cycle 30). The second needs 14 symbols of one carrier, at least two
+       cycles apart, five of them stored before the run of drops. The run
+       holds the payload at zero and sends a symbol of carrier 0 every
+       other cycle, and the sink, once ready, stays ready. The solver then
+       chooses little more than the cycle in which the sink starts. With a
+       free sink, a run had not left cycle 29 (step 59) after seven minutes.
+       The solver does not look for either cover before cycle 20, because
+       showing it unreachable at every earlier step is slow
    * - ``iso-cover``
      - 30
      - The tracked beat in both copies, a beat of A in both copies after a
@@ -3254,8 +3274,9 @@ the demapper output) for the interpolator, detector, carrier loop and
 demapper faults. The two interpolator faults were checked with smtbmc and
 yices to 20 and 30 cycles instead, because the conversion of the abc
 witness failed on the interpolator model. The faults of the ``pzl_ctx`` proofs are planted at
-its ports, between the unit and the harness, and their runs use two solver
-steps per clock cycle.
+its ports, between the unit and the harness. Each was run as a bounded
+check with abc bmc3 to 12 cycles (two solver steps per cycle), with the
+other properties of its task removed.
 The faults of the isolation proofs of ``pzl_ctx`` are deliberate test bugs
 in a copy of the RTL that let one carrier reach into the other's state.
 Each made the k-induction of its unbounded run fail, and each was run again
@@ -3375,17 +3396,17 @@ The faults and steps are in the rows marked (egress).
      - Solver step 65
    * - ``pzl_formal_sequence``
      - ``SEQ`` of carrier 0 one lower when it is 2, so a number repeats
-     - Solver step 13
+     - Solver step 17
    * - ``pzl_formal_fifo_read``
      - A beat made of free data whenever ``m_axis_tvalid`` is low, as an
        empty FIFO would present
      - Solver step 1
    * - ``pzl_formal_drop_flag``, ``pzl_formal_no_drop``
      - ``DROP`` inverted on beats with ``SEQ`` = 1
-     - Solver step 11
+     - Solver step 13 (both)
    * - ``pzl_formal_content``
      - Bit 0 inverted on the beat of carrier 1 with ``SEQ`` = 1
-     - Solver step 11
+     - Solver step 13
    * - ``pzl_formal_drop_count``
      - Bit 15 of the read data inverted
      - Solver step 5
@@ -3429,13 +3450,21 @@ The faults and steps are in the rows marked (egress).
      - Solver step 5
    * - ``pzl_formal_drop_events`` (egress)
      - A drop reported for every symbol, stored or not
-     - Solver step 11
+     - Solver step 3
    * - ``pzl_formal_sequence`` (egress)
      - ``SEQ`` of carrier 0 one lower at the beat when it is 2
      - Solver step 17
    * - ``pzl_formal_drop_flag``, ``pzl_formal_no_drop`` (egress)
      - ``DROP`` inverted at the beat when ``SEQ`` is 1
      - Solver step 13 (both)
+   * - ``pzl_formal_drop_flag`` (egress)
+     - ``DROP`` set at the beat when ``SEQ`` differs from the carrier's
+       previous beat plus one, which misses a run of exactly 8 drops
+     - Solver step 61, to 32 cycles with the constraints of
+       ``egress-wrap_cover``
+   * - ``pzl_formal_held`` (egress)
+     - The FIFO never full, so a symbol is stored at a full FIFO
+     - Solver step 25
    * - ``pzl_formal_content`` (egress)
      - Bit 0 of ``dmp_llr`` inverted in the input register for carrier 1
      - Solver step 9
@@ -3444,11 +3473,13 @@ The faults and steps are in the rows marked (egress).
      - Netlist check fails
 
 The concurrent forms of the FIFO and beat properties were shown the same
-way once, on a copy of the tree in which ``pzl_formal_props`` sees the beat
-or the read data through a fault chosen by a plusarg, on the small build.
-Every form failed: ``pzl_formal_sequence``, ``fifo_read``, ``drop_flag``
-and ``drop_count`` in ``backpressure`` or ``random_qpsk``, ``no_drop`` and
-``content`` in ``random_qpsk``. The commit forms were shown the same way in
+way once, on a copy of the tree in which ``pzl_formal_props`` sees the
+beat, the read data or the drop reports through a fault chosen by a
+plusarg, on the small build, with the faults of the ``pzl_ctx`` rows above.
+Every form failed. ``pzl_formal_sequence``, ``drop_flag``, ``content``
+and ``drop_count`` failed in ``random_qpsk`` and in ``backpressure``,
+``fifo_read`` and ``no_drop`` in ``random_qpsk``, and ``pzl_formal_held``
+in ``backpressure`` with every drop report hidden. The commit forms were shown the same way in
 ``reconfig`` on the small build: ``pzl_formal_pending`` failed with pending
 seen one cycle longer, ``direct_apply`` with every direct apply hidden,
 ``mark_pending`` with ``ctx_mark_pending`` seen high whenever the commit is
@@ -3465,17 +3496,17 @@ builds and keeps the same model over all ``N`` carriers, and two smaller
 modules carry the spacing properties and are bound to ``pzl_ingress`` and
 ``pzl_mf``. The invariants have no concurrent form. The commit forms take
 ``2N`` from the build, so they check the large build with its own row load.
-The drop count form stops comparing a carrier after its counter is written
-or saturates, and the content form follows one symbol per carrier at a time
-from its write to its beat. The commit forms take their apply reports from
+The FIFO forms read the drop reports of ``pzl_ctx_egress``
+(``ctx_drop_valid``) through the bind and keep 32 places per carrier for
+the kept symbols. The drop count form stops comparing a carrier after its
+counter is written, and the content form follows one symbol per carrier at
+a time from its token to its beat or its drop. The commit forms take their apply reports from
 the ports of ``pzl_ctx`` and derive the FIFO report from the ``dmp_apply``
 token, as the unit does. On the small build the commit and spacing forms
 ran without a failure in ``commit_disabled``, ``disable_reenable``,
 ``reconfig``, ``pending_write``, ``resync_idle``, ``shadow_set``,
-``backpressure``, ``random_qpsk``, ``gaps`` and ``resync``. Two of these
-tests, ``commit_disabled`` and ``disable_reenable``, still fail on their own
-checks, which expect ``COMMIT`` to read 0 within a few cycles of a direct
-apply. On the large build every form ran in the four tests named below.
+``backpressure``, ``random_qpsk``, ``gaps`` and ``resync``. On the large
+build every form ran in the four tests named below.
 
 The spacing forms of the interpolator, the detector, the carrier loop and
 the demapper are in ``pzl_formal_itp_props``, ``pzl_formal_ted_props``,
@@ -3484,7 +3515,11 @@ the demapper are in ``pzl_formal_itp_props``, ``pzl_formal_ted_props``,
 and ``2N`` from the build. The drop report form ``pzl_formal_drop_events``
 is in ``pzl_formal_egress_props``, bound to ``pzl_ctx_egress``. On the
 small build these forms and all the others ran without a failure in ``backpressure``, ``random_mixed``, ``seq_wrap``,
-``random_qpsk``, ``isolation``, ``gaps``, ``reconfig`` and ``resync``.
+``random_qpsk``, ``isolation``, ``gaps``, ``reconfig``, ``resync`` and
+``long_stall``. In ``long_stall`` the sink of carrier 2 stalls from reset
+until 66,063 symbols have been dropped after the 19 that the FIFO and the
+queue hold, so ``DROPS`` saturates and ``SEQ`` moves from 18 to 546 with
+``DROP`` at the first symbol kept after the stall.
 All forms, those of the detector included, ran without a failure in
 ``random_mixed``, ``isolation``, ``reconfig`` and ``resync`` on both
 builds. The source list of ``unit-ted`` does not contain
@@ -3505,9 +3540,10 @@ against a fault in simulation.
 ``no_overread``, which watch the write and read ports of the FIFO storage.
 The module takes ``FIFO_DEPTH`` and ``SEQ_WIDTH`` from the bound unit, so in
 simulation it checks the product sizes. These forms ran without a failure in
-``backpressure`` and ``random_qpsk`` on both builds and in ``seq_wrap`` on
-the small build. ``backpressure`` drops 209 symbols on the small build and
-4,545 on the large one, ``seq_wrap`` 22,358 and ``random_qpsk`` none.
+``backpressure`` and ``random_qpsk`` on both builds and in ``seq_wrap`` and
+``long_stall`` on the small build. ``backpressure`` drops 209 symbols on the
+small build and 4,545 on the large one, ``seq_wrap`` 22,358, ``long_stall``
+66,063 and ``random_qpsk`` none.
 They have not been shown against a fault in simulation.
 
 Limits
@@ -3521,18 +3557,14 @@ forms and the tests named:
   number) and on the flop view of the FIFO storage. The product sizes and
   the tile view rest on the argument in `Output FIFO`_, on the ``ctx-*``
   runs to 12 cycles, which reach no full FIFO, and on simulation
-  (``tb-backpressure``, ``tb-seq_wrap``).
-* The egress proofs assume that a symbol never arrives while
-  ``2^SEQ_WIDTH - 1`` symbols of its carrier are written and not delivered.
-  At the product width this is 65,535 symbols, the FIFO and the queue
-  included, so a run of drops between two stored symbols is covered up to
-  65,535 less the symbols held (at most 19). :doc:`interface` gives what a
-  sink sees beyond 65,535 drops.
+  (``tb-backpressure``, ``tb-seq_wrap``, and ``tb-long_stall`` for a run
+  of more than 65,536 drops).
 * The ``DROPS`` readback is proved only to 12 cycles on ``pzl_ctx``
   (``ctx-drop_count``), which reaches no drop. The drop reports that it
   counts are proved complete on ``pzl_ctx_egress``
   (``pzl_formal_drop_events``), and that ``pzl_ctx_stats`` counts every
-  drop report is checked only in simulation (``tb-backpressure``).
+  drop report, up to its saturation at 65,535, is checked only in
+  simulation (``tb-backpressure``, ``tb-long_stall``).
 * Under output backpressure the isolation of the beats of ``pzl_ctx`` is
   proved only to 8 cycles (``iso-tracked``), and ``DROP`` and A's ``DROPS``
   are not compared. The unbounded isolation proofs keep the tokens to the
