@@ -527,8 +527,8 @@ Test plan
 ---------
 
 Every test runs on both builds with ``make tb-<test>``, except
-``seq_wrap`` and ``counter_limits``, which need about ``65,536 x N`` cycles
-or more and run on the small build only. ``TB_SEED`` sets the seed (1 by default), and a log per test
+``seq_wrap``, ``counter_limits`` and ``long_stall``, which need about
+``65,536 x N`` cycles or more and run on the small build only. ``TB_SEED`` sets the seed (1 by default), and a log per test
 and build is written to ``build/tb/logs``. The stream tests loop their
 stimulus so that no carrier sees gaps at the end.
 
@@ -559,6 +559,15 @@ stimulus so that no carrier sees gaps at the end.
    * - ``seq_wrap``
      - ``wrap`` looped with backpressure until the sequence numbers wrap. At
        least one carrier wraps from 65535 to 0
+   * - ``long_stall``
+     - ``wrap`` on one carrier with the sink never ready from reset until
+       more than 65,536 symbols are dropped. The stalled beat keeps ``SEQ``
+       0, ``DROPS`` reads 65,535 and ``IRQ_STATUS.DROP`` is set. Once the
+       sink is ready, ``SEQ`` 0 to 18 come without ``DROP``, then one beat
+       with ``DROP`` whose ``SEQ`` difference is the drop count plus one
+       modulo 65,536, then consecutive ``SEQ`` without ``DROP``. The
+       scoreboard matches beats by ``SEQ``, so the test removes each
+       dropped symbol from its queue during the stall
    * - ``counter_limits``
      - ``random_qpsk`` with every slot a gap for ``66,000 N`` cycles, then
        every sample on a wrong slot for 66,000 cycles. ``GAPS`` of every
