@@ -160,7 +160,16 @@ tops and ``pzl_mf_rail``, ``pzl_cordic``, ``pzl_ted_norm_recip``,
 ``pzl_ctx_apb`` ran on the RTL before ``pzl_ctx_egress`` took its FIFO
 depth and sequence width as parameters. The defaults leave that unit's
 logic unchanged, which an equivalence check of the unit with Yosys at 8 and
-32 carriers showed, and the other modules do not contain it.
+32 carriers showed, and the other modules do not contain it. The two tops
+also ran before ``pzl_cpr_detect`` took its own stage clock gates, and
+were not run again. ``pzl_cpr_detect`` and ``pzl_cpr`` ran on the present
+RTL. ``pzl_ctx_apb``, ``pzl_ctx``, ``pzl_mf`` and ``pzl_mf_rail`` ran again
+after ``rst_n`` took the input delays of a data input, because only their
+logic uses ``rst_n`` outside the asynchronous reset pins (the ``pready``
+term and the clock gate enables held open in reset), and gave the same
+figures. The other rows ran with ``rst_n`` false-pathed, which removed only
+paths that start at ``rst_n`` and end at the reset pins that
+``syn/timing.tcl`` cuts before placement anyway.
 
 .. list-table::
    :header-rows: 1
@@ -209,11 +218,11 @@ logic unchanged, which an equivalence check of the unit with Yosys at 8 and
      - 0
      - +608
    * - ``pzl_cpr_detect``
-     - 21,911
+     - 22,227
      - 2,371
      - 0
-     - 0
-     - +576
+     - 13
+     - +500
    * - ``pzl_demap_maxlog``
      - 35,748
      - 2,505
@@ -275,11 +284,11 @@ logic unchanged, which an equivalence check of the unit with Yosys at 8 and
      - 201
      - +801
    * - ``pzl_cpr``
-     - 61,314
-     - 8,927
+     - 60,616
+     - 8,949
      - 4
-     - 82
-     - +579
+     - 95
+     - +621
    * - ``pzl_demap``
      - 116,494
      - 18,470
@@ -345,7 +354,7 @@ The table is computed by ``syn/check.py`` from the runs of the results table.
      - ``make synth-pzl_ted_norm_recip``
    * - ``pzl_cpr_detect``
      - ``pzl_cpr``
-     - 21,911
+     - 22,227
      - ``make synth-pzl_cpr_detect``
    * - ``pzl_demap_maxlog``
      - ``pzl_demap``
@@ -385,7 +394,7 @@ The table is computed by ``syn/check.py`` from the runs of the results table.
      - ``make synth-pzl_ted`` less its sub-blocks
    * - rest of ``pzl_cpr``
      - ``pzl_cpr``
-     - 39,403
+     - 38,389
      - ``make synth-pzl_cpr`` less ``pzl_cpr_detect``
    * - ``pzl_demap_project``
      - ``pzl_demap``
@@ -401,7 +410,7 @@ The table is computed by ``syn/check.py`` from the runs of the results table.
      - ``make synth-pzl_ctx`` less ``pzl_ctx_apb``
 
 Every layout block is under the limit. The rest of ``pzl_cpr`` is the
-largest at 597 cells below it.
+largest at 1,611 cells below it.
 
 ``pzl_demap_metric`` holds ``pzl_demap_project`` and ``pzl_demap_maxlog``
 and nothing else, so it is not a layout block of its own.
@@ -481,12 +490,12 @@ by output bits.
      - 14,871
      - 6, 101, 4,281
    * - ``pzl_cpr_detect``
-     - 21,911
+     - 22,227
      - 0
      - 0
      - 2,371
-     - 0
-     - 19,540
+     - 13
+     - 19,843
      - 21, 208, 679
    * - ``pzl_demap_maxlog``
      - 35,748
