@@ -156,17 +156,17 @@ configuration moved into per-carrier arrays, and were not run again.
 | Noise for 20,000 symbols, then signal | locks within the lock-time target, no false lock | 8 of 8 lock, slowest 3,077 symbols; the three mu = 1 trials have 931 false-lock symbols | `tgt-carrier-onset` (small build) |
 | Es/N0 and frequency readback | against the generator's truth | ESN0 within 0.67 dB from 6 to 18 dB, FREQ within 4e-5 turn per symbol | `tgt-estimator` (small build) |
 | Lock of 16-APSK at 18 dB from the frequency acquisition limit with the opposite offset (design review DR-22), 32 trials | 95% lock within 8,000 symbols, no false lock | 24 of 32 (median 5,846 symbols, the other eight 8,112 to 11,164), no false lock | `tgt-dr22` (small build) |
-| Clock at the slow corner, before placement | 2,353 ps | +570 ps at the top at 32 carriers and +574 ps at 8 carriers; every unit and layout sub-block positive at 32 carriers (lowest `pzl_demap_maxlog` +369 ps) | `make synth-pzl_demod`, `make synth-pzl_demod SYN_CARRIERS=8`, `make synth-<module>` |
-| Cells, large build | about 150,000 (guide) | 421,432 (63,916 flops, 38 tiles, 1,171 clock gates); small build 353,871 (48,802 flops, 22 tiles, 665 clock gates) | `make synth-pzl_demod` |
-| Cells per layout block, 32 carriers | at most 40,000 | `pzl_ingress` 9,299, `pzl_mf_rail` 34,494 twice (rest of `pzl_mf` 13,177), `pzl_interp_farrow` 12,890 twice (rest of `pzl_interp` 10,669), `pzl_ted_lock` 13,995, `pzl_cordic` 19,377, `pzl_ted_norm_recip` 15,911 (rest of `pzl_ted` 31,126), `pzl_cpr_detect` 21,911 (rest of `pzl_cpr` 39,403), `pzl_demap_project` 11,362, `pzl_demap_maxlog` 35,748, `pzl_demap_est` 25,434, `pzl_demap_avg` 16,213 (rest of `pzl_demap` 27,737), `pzl_ctx_apb` 31,088 (rest of `pzl_ctx` 23,626) | `make synth-<module>`, `syn/check.py` |
+| Clock at the slow corner, before placement | 2,353 ps | +570 ps at the top at 32 carriers and +574 ps at 8 carriers (RTL before `pzl_cpr_detect` took its own stage gates); every unit and layout sub-block positive at 32 carriers (lowest `pzl_demap_maxlog` +369 ps) | `make synth-pzl_demod`, `make synth-pzl_demod SYN_CARRIERS=8`, `make synth-<module>` |
+| Cells, large build | about 150,000 (guide) | 421,432 (63,916 flops, 38 tiles, 1,171 clock gates); small build 353,871 (48,802 flops, 22 tiles, 665 clock gates); both on the RTL before `pzl_cpr_detect` took its own 13 stage gates | `make synth-pzl_demod` |
+| Cells per layout block, 32 carriers | at most 40,000 | `pzl_ingress` 9,299, `pzl_mf_rail` 34,494 twice (rest of `pzl_mf` 13,177), `pzl_interp_farrow` 12,890 twice (rest of `pzl_interp` 10,669), `pzl_ted_lock` 13,995, `pzl_cordic` 19,377, `pzl_ted_norm_recip` 15,911 (rest of `pzl_ted` 31,126), `pzl_cpr_detect` 22,227 (rest of `pzl_cpr` 38,389), `pzl_demap_project` 11,362, `pzl_demap_maxlog` 35,748, `pzl_demap_est` 25,434, `pzl_demap_avg` 16,213 (rest of `pzl_demap` 27,737), `pzl_ctx_apb` 31,088 (rest of `pzl_ctx` 23,626) | `make synth-<module>`, `syn/check.py` |
 | Layout, 32 carriers, one config and SDC | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | passed with no DRC violation: `pzl_cpr_detect` (WC +453 / +34 ps, BC +1,244 / +22 ps setup / hold), `pzl_interp_farrow` (+762 / +27, +1,532 / +42) and `pzl_demap_project` (+492 / +18, +1,262 / +16); `pzl_cordic` passed with the earlier minimum input delay of 450 ps (WC +1,173 / +86 ps, BC +1,718 / +40 ps); the other fourteen layout blocks have no passed layout with the present constraints | `make pnr-<module>` |
-| Synthesized netlist leaves reset from unknown state in Icarus | every control output known | passed on the large build (100 s) and the small build (69 s) | `make gl-reset GL_CARRIERS=32`, `GL_CARRIERS=8` |
-| Synthesized small build against the bit-exact model | every beat matches | `random_qpsk` and `random_mixed`, 13,749 and 13,508 beats matched (build 29 minutes, each test about one minute) | `make gl-test` |
-| Dynamic power, 4 of 32 carriers enabled against 32 of 32 | under 35% | 16.9% (46.95 against 277.64 mW, typical corner, unplaced hierarchical netlist, activity of 98.0% of the flops and every clock gate, tile and port from the RTL simulation's VCD, the rest propagated by OpenSTA) | `make power` |
+| Synthesized netlist leaves reset from unknown state in Icarus | every control output known | passed on the large build (100 s) and the small build (69 s), on the RTL before `pzl_cpr_detect` took its own stage gates | `make gl-reset GL_CARRIERS=32`, `GL_CARRIERS=8` |
+| Synthesized small build against the bit-exact model | every beat matches | `random_qpsk` and `random_mixed`, 13,749 and 13,508 beats matched (build 29 minutes, each test about one minute), on the RTL before `pzl_cpr_detect` took its own stage gates | `make gl-test` |
+| Dynamic power, 4 of 32 carriers enabled against 32 of 32 | under 35% | 16.9% (46.95 against 277.64 mW, typical corner, unplaced hierarchical netlist, activity of 98.0% of the flops and every clock gate, tile and port from the RTL simulation's VCD, the rest propagated by OpenSTA), on the RTL before `pzl_cpr_detect` took its own stage gates | `make power` |
 | Mutants | every one killed, proved equivalent or waived (at most two) | 29 killed, 1 waived (m23, whose line left the RTL with the signed-digit Farrow taps, was replaced by the new draw m42) | `make mutants` |
-| Line and branch coverage of the RTL over the top-level tests | at least 90% each, every cover point hit | 99.1% of lines (2,442 of 2,465), 97.5% of branches (803 of 824), 25 of 25 cover points, one exclusion | `make coverage` |
-| Formal, small build | SymbiYosys proves carrier isolation and sequence continuity at two carriers | isolation proved unbounded on two copies of `pzl_ingress`, `pzl_mf`, `pzl_interp`, `pzl_ted` and `pzl_ctx` (beats under backpressure bounded to 8 cycles), not closed for `pzl_cpr` and `pzl_demap`; sequence continuity, drops, FIFO writes and reads and beat content proved unbounded on `pzl_ctx_egress` at FIFO depth 2 and a 3-bit sequence number, with covers of a full FIFO, a drop and a sequence wrap; commit rules, shadow lock and the read-modify-write and token spacing of every unit in front of `pzl_ctx` proved unbounded; 39 runs pass | `make formal` |
-| CI wall time on this machine (8 cores) | about half an hour | 71.0 minutes for the whole of `.ci/run` on a clean clone with an empty HOME, with two layouts and synthesis runs beside it; the mutant run (30 minutes) ends the tests, and the 39 formal runs follow coverage in 6.7 minutes with six jobs. It was not measured on an idle machine | `.ci/run` |
+| Line and branch coverage of the RTL over the top-level tests | at least 90% each, every cover point hit | 98.9% of lines (2,438 of 2,465), 97.6% of branches (804 of 824), 25 of 25 cover points, one exclusion | `make coverage` |
+| Formal, small build | SymbiYosys proves carrier isolation and sequence continuity at two carriers | isolation proved unbounded on two copies of `pzl_ingress`, `pzl_mf`, `pzl_interp`, `pzl_ted` and `pzl_ctx` (beats under backpressure bounded to 8 cycles), not closed for `pzl_cpr` and `pzl_demap`; sequence continuity, drops, FIFO writes and reads and beat content proved unbounded on `pzl_ctx_egress` at FIFO depth 2 and a 3-bit sequence number for any number of drops, with covers of a full FIFO, a drop, a sequence wrap and a drop flag after exactly 8 drops; commit rules, shadow lock and the read-modify-write and token spacing of every unit in front of `pzl_ctx` proved unbounded; 39 runs, of which 38 passed in the last CI run and `rmw-interp_cover` passed when run again alone (see CI time) | `make formal` |
+| CI wall time on this machine (8 cores) | about half an hour | 60.4 minutes for the whole of `.ci/run` on a clean clone with an empty HOME, with four layouts and synthesis runs beside it; the mutant run (22 minutes) ends the tests, and the 39 formal runs follow coverage. In that run `rmw-interp_cover` reached its 420 s time-out and failed `make formal`; run again alone with three layouts beside it, it passed in 146 s. It was not measured on an idle machine | `.ci/run` |
 
 ## Known issues
 
@@ -253,12 +253,28 @@ built. Tests that are expected to fail are also named in
   carrier A to carrier 2. Under output backpressure the isolation of the
   beats of `pzl_ctx` is bounded to 8 cycles. Sequence continuity is proved
   at a FIFO depth of 2 and a 3-bit sequence number and argued, not proved,
-  for the product's 16 and 16 bits. The `2N` spacing of one carrier's
+  for the product's 16 and 16 bits, where `tb-long_stall` runs more than
+  65,536 drops in simulation. The `2N` spacing of one carrier's
   on-time interpolants at the detector input is assumed in the detector
-  proof and checked only in simulation.
-* CI time: `.ci/run` took 71.0 minutes on the 8-core machine with two
+  proof and checked only in simulation. The FIFO properties on `pzl_ctx`
+  read the internal drop report `ctx_drop_valid` through the bind, so a
+  rename breaks them. The `cpr` tasks of `pzl_unit_spacing.sby` cut
+  `u_cpr.u_detect.fd_s14`, which does not exist, so that cut does nothing.
+* The scoreboard matches beats to model symbols by `SEQ` alone, so after
+  65,536 drops it would pair a beat with an old dropped symbol.
+  `tb-long_stall` removes every dropped symbol from the scoreboard's queue
+  during its stall, which relies on the specified 19 stored symbols.
+* `tb-disable_long_period` needs a gap of six samples between on-time
+  interpolants of its noise-only carrier early in the run (symbols 11 to
+  13, while the AGC settles). It uses noise at 1,600 LSB rms, because at
+  900 LSB such a gap came about once in 10,000 symbols. A change of the
+  datapath that moves the gap fails the test with "no gap of six samples"
+  and needs a new noise level or seed, not a weaker check.
+* CI time: `.ci/run` took 60.4 minutes on the 8-core machine with four
   layouts and synthesis runs beside it, against the aim of about half an
-  hour. It was not measured on an idle machine or on two cores.
+  hour. It was not measured on an idle machine or on two cores. Under that
+  load the cover run `rmw-interp_cover` reached its 420 s time-out, which
+  fails `make formal`; alone it takes about 150 s.
 * `make coverage` counts the top-level tests only.
 * `verible-verilog-format` crashes on the detector and carrier loop files,
   which are formatted by hand.
