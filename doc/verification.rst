@@ -823,7 +823,7 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 Figures from ``make coverage`` after the top-level tests of ``make test``
-(40 coverage files). ``dv/coverage/exclusions.txt`` has one entry, the
+(49 coverage files). ``dv/coverage/exclusions.txt`` has one entry, the
 ``default`` arm of the sine table, whose ``case`` lists all 1,024 values of
 its 10-bit index. Every cover point was hit.
 
@@ -836,8 +836,8 @@ its 10-bit index. Every cover point was hit.
      - Branch
      - Target
    * - Hand-written RTL
-     - 99.8% (2,290 of 2,295)
-     - 98.1% (776 of 791)
+     - 98.9% (2,438 of 2,465)
+     - 97.6% (804 of 824)
      - 90%
    * - Generated sine table
      - 100% (1,027 of 1,027)
@@ -846,13 +846,17 @@ its 10-bit index. Every cover point was hit.
 
 The points that are not hit are written to the report. They are the
 saturation arms of the ingress sample and gain limits, the detector output,
-the reciprocal normalizer's clip and zero product, the interpolator's lower
-interval limit, the estimator's radicand limit and the drop counter, a
-slot-error clear in the cycle of a slot error, and the normalization shift
-of 1 in the ring-ratio unit, which no ``RING`` value of the tests reaches. The
-``limits`` test drives the loop gains, ``AGC`` and ``RING`` to the ends of
-their fields but does not reach these arms, and ``DROPS`` cannot be driven to
-65,535 because the scoreboard matches sequence numbers modulo 65,536.
+the timing lock detector's mean and deviation, the reciprocal normalizer's
+clip, range and zero product, the carrier loop's phase error rounding and
+frequency detector limits, the estimator's radicand limit and the
+demapper's coefficient limits, two fold selections and one frequency sign
+arm of the carrier loop, a slot-error clear in the cycle of a slot error,
+a correction queue push in the cycle of a pop, the normalization shift of
+1 in the ring-ratio unit, which no ``RING`` value of the tests reaches, and
+the elaboration-time function that checks the Farrow filter's signed-digit
+taps. The ``limits`` test drives the loop gains, ``AGC`` and ``RING`` to the
+ends of their fields but does not reach these arms. ``long_stall`` drives
+``DROPS`` to its saturation at 65,535.
 
 Carrier and demapper targets
 ----------------------------
