@@ -847,11 +847,11 @@ its 10-bit index. Every cover point was hit.
 The points that are not hit are written to the report. They are the
 saturation arms of the ingress sample and gain limits, the detector output,
 the timing lock detector's mean and deviation, the reciprocal normalizer's
-clip, range and zero product, the carrier loop's phase error rounding and
-frequency detector limits, the estimator's radicand limit and the
-demapper's coefficient limits, two fold selections and one frequency sign
-arm of the carrier loop, a slot-error clear in the cycle of a slot error,
-a correction queue push in the cycle of a pop, the normalization shift of
+clip, range and zero product, the carrier loop's negative rounding limit,
+frequency detector limits and upper frequency limit, the estimator's
+radicand limit and the demapper's coefficient limits, two fold selections
+of the carrier loop, a slot-error clear in the cycle of a slot error, a
+correction queue clear in the cycle of a push, the normalization shift of
 1 in the ring-ratio unit, which no ``RING`` value of the tests reaches, and
 the elaboration-time function that checks the Farrow filter's signed-digit
 taps. The ``limits`` test drives the loop gains, ``AGC`` and ``RING`` to the
