@@ -99,7 +99,7 @@ make lint elab test coverage formal
 | `make formal` | SymbiYosys proofs on the small build, described in `doc/verification.rst` |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` against their tests (also a test in `make test`) |
 | `make synth` | OpenROAD flow synthesis of the large build and of each unit, timed at the slow corner (outside CI) |
-| `make pnr`, `make gl-reset` | layout of the blocks in `PNR_BLOCKS` with the corner and DRC checks, and the Icarus reset check of a synthesized netlist (outside CI) |
+| `make pnr`, `make gl-reset` | layout of the blocks in `PNR_BLOCKS` with the DRC, corner timing (setup, hold, recovery, removal, earliest output) and supply checks, and the Icarus reset check of a synthesized netlist (outside CI) |
 | `make gl-test` | two top-level scenarios on the synthesized small-build netlist in Verilator against the bit-exact model (outside CI) |
 | `make power` | OpenSTA dynamic power of the large build's netlist with 32 and with 4 of 32 carriers enabled, activity from a Verilator VCD (outside CI) |
 | `make tgt-timing-jitter-full`, `make tgt-carrier-all`, `make tgt-loss-steps` | the long target measurements and the 8-PSK loss breakdown (outside CI) |
