@@ -686,77 +686,114 @@ real skew in the macro's own run.
 Layout results
 ~~~~~~~~~~~~~~
 
-The table lists the layouts of the current RTL. Cells are those of the
+The table lists the layouts of the current RTL with the present
+``syn/constraints.sdc`` and ``syn/config.mk``. Cells are those of the
 flow's own synthesis, instances include fill and tap cells, and the
-earliest launch is the fast-corner figure of `Layout`_. Every run used
-``PNR_CORES=4`` on a shared machine with other runs beside it.
+earliest output is the earliest data arrival at an output port at the
+``BC`` corner (at ``WC`` it is later in every block). Recovery and removal
+slack are those of `Layout`_. Every run used ``PNR_CORES=3`` with up to
+three other layouts and a CI run beside it. The runs marked "hold repair
+without margin" ran before ``HOLD_SLACK_MARGIN`` entered
+``syn/config.mk``, with the flow's default of 0 ps, and were not run again,
+so they do not meet the rule of one configuration for every block, although
+their constraints and checks are those of the present files.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 6 14 14 8 9 9 24
+   :widths: 13 5 11 11 11 11 8 8 8 14
 
    * - Block (32 carriers)
      - DRC
      - WC setup / hold (ps)
      - BC setup / hold (ps)
+     - WC recovery / removal (ps)
+     - BC recovery / removal (ps)
+     - Earliest output (ps)
      - Cells
      - Instances
-     - Earliest launch (ps)
      - Make target and note
-   * - ``pzl_cpr_detect``
-     - 0
-     - +453 / +34
-     - +1,244 / +22
-     - 21,911
-     - 56,824
-     - 83.7
-     - ``make pnr-pzl_cpr_detect``, a sub-block, 3,815 s of flow
    * - ``pzl_interp_farrow``
      - 0
-     - +762 / +27
-     - +1,532 / +42
+     - +758 / +31
+     - +1,520 / +25
+     - +1,844 / +31
+     - +1,880 / +59
+     - 124.9
      - 12,890
-     - 32,831
-     - 99.0
-     - ``make pnr-pzl_interp_farrow``, a sub-block, 2,256 s of flow
-   * - ``pzl_demap_project``
+     - 32,853
+     - ``make pnr-pzl_interp_farrow``, a sub-block, 1,772 s of flow
+   * - ``pzl_ted_lock``
      - 0
-     - +492 / +18
-     - +1,262 / +16
-     - 11,362
-     - 28,169
-     - 147.0
-     - ``make pnr-pzl_demap_project``, a sub-block, 2,142 s of flow
+     - +535 / +15
+     - +1,275 / +13
+     - +1,879 / +44
+     - +1,902 / +51
+     - 182.5
+     - 13,995
+     - 38,638
+     - ``make pnr-pzl_ted_lock``, a sub-block with four tiles, 3,217 s of flow
+   * - ``pzl_ted_norm_recip``
+     - 0
+     - +518 / +47
+     - +1,271 / +33
+     - +1,860 / +54
+     - +1,885 / +65
+     - 133.3
+     - 15,911
+     - 39,725
+     - ``make pnr-pzl_ted_norm_recip``, a sub-block, 2,610 s of flow
    * - ``pzl_cordic``
      - 0
-     - +1,173 / +86
-     - +1,718 / +40
+     - +1,171 / +43
+     - +1,675 / +44
+     - +1,877 / +43
+     - +1,895 / +54
+     - 152.4
      - 19,377
-     - 47,380
-     - at least 121.2
-     - ``make pnr-pzl_cordic`` with a minimum input delay of 450 ps, before
-       the constraint moved to 100 ps, 3,931 s of flow
+     - 47,620
+     - ``make pnr-pzl_cordic``, a sub-block, 2,309 s of flow
+   * - ``pzl_demap_project``
+     - 0
+     - +493 / +26
+     - +1,260 / +21
+     - +1,919 / +38
+     - +1,911 / +56
+     - 161.9
+     - 11,362
+     - 28,284
+     - ``make pnr-pzl_demap_project``, a sub-block, 1,494 s of flow
+   * - ``pzl_cpr_detect``
+     - 0
+     - +498 / +14
+     - +1,249 / +16
+     - none
+     - none
+     - 187.6
+     - 22,227
+     - 57,742
+     - ``make pnr-pzl_cpr_detect``, a sub-block, 3,795 s of flow, hold repair without margin
 
-The ``pzl_cordic`` row does not meet the rule of one constraint file for
-every block, because its hold checks at the inputs used 450 ps, and it was
-not run again with 100 ps. ``pzl_ingress`` and ``pzl_mf_rail`` (laid out
-whole with routing up to M7) passed on this RTL with the earlier 450 ps
-and were not run again either.
+``pzl_cpr_detect`` has no asynchronous reset pin, so it has no recovery or
+removal check. The other layout blocks have no passed layout with the present constraints:
+``pzl_ingress`` passed with the earlier minimum input delay of 450 ps and
+without the reset, output and supply checks, and was not run again, and
+``pzl_demap_maxlog``, ``pzl_demap_est``, ``pzl_ctx_apb`` and the rests of
+the seven units have not been laid out with them.
 
 ``pzl_ctx_apb`` has about 11,600 ports, because every carrier's shadow
-fields and readback values cross its boundary. Sized by its cells at 40%
-utilization, its die of 107 um gives the pin placer 4,388 positions, and
-the flow stops at pin placement. With a die of 308 um (5% utilization) the
-pins fit, but global routing left a setup slack of -313 ps on the paths to
-``prdata`` across the die, and that run was stopped. The present
-configuration places the pins one track apart on a die of 150 um (20%
-utilization). There the first iteration of detailed routing reached 80%
-with 11,115 violations after about 70 minutes, and the run was stopped. No
-other block has been laid out on this RTL with the present constraints.
+fields and readback values cross its boundary. Two attempts with the
+earlier constraints did not finish. Sized by its cells at 40% utilization,
+its die of 107 um gives the pin placer 4,388 positions, and the flow stops
+at pin placement. With a die of 308 um (5% utilization) the pins fit, but
+global routing left a setup slack of -313 ps on the paths to ``prdata``
+across the die. With the pins one track apart on a die of 150 um (20%
+utilization), the present configuration, the first iteration of detailed
+routing reached 80% with 11,115 violations after about 70 minutes, and the
+run was stopped.
 
 The rest of ``pzl_cpr`` (40,091 cells with the macro of ``pzl_cpr_detect``
-black-boxed) was taken through the macro flow around the abstract of the
-routed ``pzl_cpr_detect``. Global routing ended with 468 overflows, 410 of
-them on M6, on a die of 193 um at an average use of 17% of the routing
-resources, so the congestion sits at the macro, and the run stopped there
-after 4,889 s.
+black-boxed) was taken through the macro flow with the earlier constraints,
+around the abstract of the routed ``pzl_cpr_detect`` of that time. Global
+routing ended with 468 overflows, 410 of them on M6, on a die of 193 um at
+an average use of 17% of the routing resources, so the congestion sits at
+the macro, and the run stopped there after 4,889 s.
