@@ -687,12 +687,12 @@ Layout results
 ~~~~~~~~~~~~~~
 
 The table lists the layouts of the current RTL with the present
-``syn/constraints.sdc`` and ``syn/config.mk``. Cells are those of the
+``syn/constraints.sdc`` and, except where marked, ``syn/config.mk``. Cells are those of the
 flow's own synthesis, instances include fill and tap cells, and the
 earliest output is the earliest data arrival at an output port at the
 ``BC`` corner (at ``WC`` it is later in every block). Recovery and removal
-slack are those of `Layout`_. Every run used ``PNR_CORES=3`` with up to
-three other layouts and a CI run beside it. The runs marked "hold repair
+slack are those of `Layout`_. Every run used ``PNR_CORES=3`` (4 for
+``pzl_mf_rail``) with up to three other layouts and a CI run beside it. The runs marked "hold repair
 without margin" ran before ``HOLD_SLACK_MARGIN`` entered
 ``syn/config.mk``, with the flow's default of 0 ps, and were not run again,
 so they do not meet the rule of one configuration for every block, although
@@ -752,6 +752,16 @@ their constraints and checks are those of the present files.
      - 19,377
      - 47,620
      - ``make pnr-pzl_cordic``, a sub-block, 2,309 s of flow
+   * - ``pzl_demap_avg``
+     - 0
+     - +663 / +14
+     - +1,341 / +23
+     - +1,888 / +34
+     - +1,906 / +50
+     - 184.4
+     - 16,213
+     - 43,188
+     - ``make pnr-pzl_demap_avg``, a sub-block, 7,538 s of flow
    * - ``pzl_demap_project``
      - 0
      - +493 / +26
@@ -775,10 +785,12 @@ their constraints and checks are those of the present files.
 
 ``pzl_cpr_detect`` has no asynchronous reset pin, so it has no recovery or
 removal check. The other layout blocks have no passed layout with the present constraints:
-``pzl_ingress`` passed with the earlier minimum input delay of 450 ps and
-without the reset, output and supply checks, and was not run again, and
-``pzl_demap_maxlog``, ``pzl_demap_est``, ``pzl_ctx_apb`` and the rests of
-the seven units have not been laid out with them.
+``pzl_ingress`` and ``pzl_mf_rail`` passed with the earlier minimum input
+delay of 450 ps and without the reset, output and supply checks, and the
+run of ``pzl_mf_rail`` with the present files was still in detailed
+routing when this table was written, and ``pzl_demap_maxlog``,
+``pzl_demap_est``, ``pzl_ctx_apb`` and the rests of the seven units have
+not been laid out with them.
 
 ``pzl_ctx_apb`` has about 11,600 ports, because every carrier's shadow
 fields and readback values cross its boundary. Two attempts with the
