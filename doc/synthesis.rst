@@ -762,6 +762,16 @@ their constraints and checks are those of the present files.
      - 16,213
      - 43,188
      - ``make pnr-pzl_demap_avg``, a sub-block, 7,538 s of flow
+   * - ``pzl_mf_rail``
+     - 0
+     - +718 / +31
+     - +1,371 / +16
+     - +1,859 / +82
+     - +1,893 / +69
+     - 204.7
+     - 34,494
+     - 90,654
+     - ``make pnr-pzl_mf_rail``, a sub-block, used twice, 2,999 s of flow
    * - ``pzl_demap_project``
      - 0
      - +493 / +26
@@ -785,12 +795,10 @@ their constraints and checks are those of the present files.
 
 ``pzl_cpr_detect`` has no asynchronous reset pin, so it has no recovery or
 removal check. The other layout blocks have no passed layout with the present constraints:
-``pzl_ingress`` and ``pzl_mf_rail`` passed with the earlier minimum input
-delay of 450 ps and without the reset, output and supply checks, and the
-run of ``pzl_mf_rail`` with the present files was still in detailed
-routing when this table was written, and ``pzl_demap_maxlog``,
-``pzl_demap_est``, ``pzl_ctx_apb`` and the rests of the seven units have
-not been laid out with them.
+``pzl_ingress`` passed with the earlier minimum input delay of 450 ps and
+without the reset, output and supply checks, and was not run again, and
+``pzl_demap_maxlog``, ``pzl_demap_est``, ``pzl_ctx_apb`` and the rests of
+the seven units have not been laid out with them.
 
 ``pzl_ctx_apb`` has about 11,600 ports, because every carrier's shadow
 fields and readback values cross its boundary. Two attempts with the
