@@ -625,6 +625,7 @@ layout) and checked with ``check_power_grid -floorplanning``.
    * - Without the tile grid
      - PSM-0069 on ``VDD`` and ``VSS``, the ``VDD`` and ``VSS`` pins of all
        four tiles reported unconnected (PSM-0039)
+
 The figures of the laid-out blocks are in `Layout results`_.
 
 Sub-blocks as macros
